@@ -1,0 +1,712 @@
+Interface specification
+=======================
+
+Guereza-WS is the issue stage of a SIMT cluster. It holds resident warps of
+``WARP_WIDTH`` threads, takes decoded instructions from a fetch model, splits each
+instruction into sub-warps of ``NUM_LANES`` threads, reads up to three source
+operands per thread from a banked register file and dispatches each sub-warp to
+one of four execution units (ALU, MUL, SFU, LSU) outside the block. The units
+return one writeback record per sub-warp. The block writes results into the
+register file and uses the taken bits of branch records to drive a per-warp
+reconvergence stack.
+
+The block has one clock ``clk`` and one asynchronous active-low reset ``rst_n``.
+Every port is sampled and driven on the rising edge of ``clk``.
+
+Configuration
+-------------
+
+The configuration is fixed at build time by macros read by ``gzws_pkg``. Two
+builds are shipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Range
+     - Build R
+     - Build C
+   * - ``NUM_WARPS``
+     - resident warps
+     - 4 to 32
+     - 16
+     - 16
+   * - ``WARP_WIDTH``
+     - threads per warp, power of two
+     - 32 to 128
+     - 64
+     - 64
+   * - ``NUM_LANES``
+     - threads per sub-warp, power of two
+     - 8 to 32
+     - 16
+     - 16
+   * - ``NUM_BANKS``
+     - register banks per lane, power of two
+     - 2 to 8
+     - 4
+     - 4
+   * - ``NUM_COLLECTORS``
+     - operand collectors
+     - 2 to 8
+     - 4
+     - 8
+   * - ``NUM_REGS``
+     - registers per thread, power of two
+     - 16 to 128
+     - 64
+     - 64
+   * - ``STACK_DEPTH``
+     - reconvergence stack entries per warp, top included
+     - 8 to 32
+     - 16
+     - 16
+   * - ``GROUP_SIZE``
+     - warps per fetch group
+     - 1 to ``NUM_WARPS``
+     - 16
+     - 4
+   * - ``VARIANT``
+     - sub-warp packing
+     - R or C
+     - R
+     - C
+
+``ROWS = WARP_WIDTH / NUM_LANES``. Thread *t* of a warp always runs on lane
+*t* mod ``NUM_LANES`` and belongs to row *t* / ``NUM_LANES``. Fixed sizes: PC
+width 32, data width 32, opcode width 8, instruction buffer depth 2, former
+queue depth 4, ``READ_WAIT_MAX`` = 3, unit credits ALU 32, MUL 32, SFU 32 and
+LSU 128, ``CREDIT_WAIT_LIMIT`` = 16 and ``GROUP_WAIT_LIMIT`` = 64 cycles.
+A PC is an instruction index. The fall-through of the instruction at *pc* is
+*pc* + 1, and the all-ones PC is reserved and means "no reconvergence PC".
+
+Field widths below use ``WARP_W`` = clog2(``NUM_WARPS``), ``REG_W`` =
+clog2(``NUM_REGS``), ``ROW_W`` = max(1, clog2(``ROWS``)), ``COUNT_W`` =
+clog2(``ROWS`` + 1), ``THREAD_COUNT_W`` = clog2(``WARP_WIDTH`` + 1) and
+``WG_SIZE_W`` = clog2(``NUM_WARPS`` + 1). Where ``ROWS`` = 1 a row field is one
+bit wide and must be zero.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously outside the block
+   * - ``fetch_instr_valid``
+     - in
+     - 1
+     - a decoded instruction is presented
+   * - ``fetch_instr``
+     - in
+     - ``fetch_instr_t``
+     - warp and decoded instruction
+   * - ``fetch_ctrl_valid``
+     - out
+     - 1
+     - a fetch command is presented, one cycle per command
+   * - ``fetch_ctrl``
+     - out
+     - ``fetch_ctrl_t``
+     - warp, command (START, REDIRECT, STOP) and pc
+   * - ``fetch_credit_valid``
+     - out
+     - 1
+     - one instruction-buffer credit is returned
+   * - ``fetch_credit_warp``
+     - out
+     - ``WARP_W``
+     - warp of the returned credit
+   * - ``launch_valid``
+     - in
+     - 1
+     - a launch beat is presented
+   * - ``launch_ready``
+     - out
+     - 1
+     - the beat is taken in a cycle with valid and ready
+   * - ``launch_beat``
+     - in
+     - ``launch_beat_t``
+     - header or register beat
+   * - ``dispatch_valid[u]``
+     - out
+     - 4
+     - a sub-warp is presented to unit *u*
+   * - ``dispatch_ready[u]``
+     - in
+     - 4
+     - unit *u* takes the sub-warp
+   * - ``dispatch_subwarp[u]``
+     - out
+     - 4 x ``dispatch_t``
+     - sub-warp with operands
+   * - ``writeback_valid[u]``
+     - in
+     - 4
+     - unit *u* presents a record
+   * - ``writeback_ready[u]``
+     - out
+     - 4
+     - the record is taken
+   * - ``writeback_record[u]``
+     - in
+     - 4 x ``writeback_t``
+     - result record
+   * - ``done_valid``
+     - out
+     - 1
+     - a warp has completed, one cycle per warp
+   * - ``done``
+     - out
+     - ``done_t``
+     - warp, workgroup and trapped flag
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB3 control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address of a 32-bit register
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - transfer completes
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - unmapped address
+   * - ``irq``
+     - out
+     - 1
+     - level, a trap or protocol error is pending and enabled
+
+Unit index *u* of the dispatch and writeback vectors is 0 for the ALU, 1 for the
+MUL, 2 for the SFU and 3 for the LSU. The register map is given in
+:doc:`registers`.
+
+Records
+-------
+
+Records are packed structs of ``gzws_pkg`` and are listed from the most
+significant field down.
+
+.. list-table:: ``instr_t``, the decoded instruction
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``pc``
+     - 32
+     - instruction index
+   * - ``unit``
+     - 3
+     - 0 ALU, 1 MUL, 2 SFU, 3 LSU, 4 CTRL, other values illegal
+   * - ``opcode``
+     - 8
+     - operation, passed to the unit unchanged
+   * - ``src_valid``
+     - 3
+     - bit *i* set when source *i* is read
+   * - ``src_reg``
+     - 3 x ``REG_W``
+     - source registers, source 0 in the low field
+   * - ``dst_valid``
+     - 1
+     - the instruction writes ``dst_reg``
+   * - ``dst_reg``
+     - ``REG_W``
+     - destination register
+   * - ``imm``
+     - 32
+     - immediate
+   * - ``branch``
+     - 1
+     - conditional branch (ALU only)
+   * - ``target``
+     - 32
+     - branch or jump target
+   * - ``rpc``
+     - 32
+     - reconvergence PC of a branch
+
+.. list-table:: Other records
+   :header-rows: 1
+
+   * - Record
+     - Fields
+   * - ``fetch_instr_t``
+     - ``warp``, ``instr``
+   * - ``fetch_ctrl_t``
+     - ``warp``, ``cmd`` (2 bits: 0 START, 1 REDIRECT, 2 STOP), ``pc``
+   * - ``launch_beat_t``
+     - ``header`` (1), ``last`` (1), ``header_fields``, ``register_fields``
+   * - ``launch_header_t``
+     - ``pc`` (32), ``thread_count`` (``THREAD_COUNT_W``), ``workgroup`` (``WARP_W``),
+       ``workgroup_size`` (``WG_SIZE_W``)
+   * - ``launch_regs_t``
+     - ``register_index`` (``REG_W``), ``row`` (``ROW_W``), ``data``
+       (``NUM_LANES`` x 32, lane 0 in the low word)
+   * - ``tag_t``
+     - ``warp``, ``dst_reg``, ``dst_valid``, ``branch``
+   * - ``dispatch_t``
+     - ``opcode``, ``imm``, ``pc``, ``tag``, ``lane_valid`` (``NUM_LANES``), ``lane_row``
+       (``NUM_LANES`` x ``ROW_W``), ``operand`` (3 x ``NUM_LANES`` x 32, source 0 in the low
+       field)
+   * - ``writeback_t``
+     - ``tag``, ``lane_valid``, ``lane_row``, ``data`` (``NUM_LANES`` x 32), ``write``,
+       ``taken`` (``NUM_LANES``)
+   * - ``done_t``
+     - ``warp``, ``workgroup``, ``trapped``
+
+Instruction set
+---------------
+
+The block never decodes the opcode of an execution-unit instruction. It reads
+the sources named by ``src_valid`` and ``src_reg``, writes ``dst_reg`` when
+``dst_valid`` is set and treats ``branch`` instructions as conditional
+branches. The opcodes below are the ones used by the unit models, the reference
+model and the test kernels. In the tables *a*, *b* and *c* are sources 0, 1 and
+2, *i* is ``imm``, shifts and rotates use the low five bits of the amount, and
+all arithmetic is modulo 2\ :sup:`32`. An opcode not listed returns zero.
+
+.. list-table:: ALU
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Result
+   * - 0x00 to 0x0A
+     - ADD, SUB, AND, OR, XOR, NOT, SHL, SHR, SRA, ROTL, ROTR
+     - *a* + *b*, *a* - *b*, *a* & *b*, *a* | *b*, *a* ^ *b*, ~\ *a*, *a* << *b*,
+       logical *a* >> *b*, arithmetic *a* >> *b*, *a* rotated left by *b*, *a*
+       rotated right by *b*
+   * - 0x10 to 0x1A
+     - ADDI, SUBI, ANDI, ORI, XORI, (0x15 reserved), SHLI, SHRI, SRAI, ROTLI, ROTRI
+     - as 0x00 to 0x0A with *i* in place of *b*
+   * - 0x20 to 0x23
+     - SEQ, SNE, SLT, SLTU
+     - 1 when *a* = *b*, *a* ≠ *b*, *a* < *b* signed, *a* < *b* unsigned, else 0
+   * - 0x30 to 0x33
+     - SEQI, SNEI, SLTI, SLTUI
+     - as 0x20 to 0x23 with *i* in place of *b*
+   * - 0x28
+     - SEL
+     - *a* when *c* ≠ 0, else *b*
+   * - 0x29
+     - ADD3
+     - *a* + *b* + *c*
+   * - 0x2A
+     - XOR3
+     - *a* ^ *b* ^ *c*
+   * - 0x2B
+     - ANDN
+     - *a* & ~\ *b*
+   * - 0x2C
+     - MAJ
+     - (*a* & *b*) | (*a* & *c*) | (*b* & *c*)
+   * - 0x2D
+     - CHOOSE
+     - (*a* & *b*) | (~\ *a* & *c*)
+   * - 0x40
+     - MOVI
+     - *i*
+   * - 0x41
+     - MOV
+     - *a*
+   * - 0x42
+     - TID
+     - thread index in the warp, ``lane_row`` x ``NUM_LANES`` + lane
+   * - 0x50 to 0x55
+     - BEQ, BNE, BLT, BGE, BLTU, BGEU
+     - branch condition *a* = *b*, *a* ≠ *b*, *a* < *b* signed, *a* ≥ *b* signed,
+       *a* < *b* unsigned, *a* ≥ *b* unsigned
+   * - 0x58 to 0x5D
+     - BEQI, BNEI, BLTI, BGEI, BLTUI, BGEUI
+     - as 0x50 to 0x55 with *i* in place of *b*
+
+.. list-table:: MUL, SFU and LSU
+   :header-rows: 1
+
+   * - Unit
+     - Opcode
+     - Name
+     - Result
+   * - MUL
+     - 0x00
+     - MULLO
+     - low 32 bits of *a* x *b*
+   * - MUL
+     - 0x01
+     - MULHU
+     - high 32 bits of the unsigned product
+   * - MUL
+     - 0x02
+     - MULHS
+     - high 32 bits of the signed product
+   * - MUL
+     - 0x03
+     - MAD
+     - low 32 bits of *a* x *b* + *c*
+   * - SFU
+     - 0x00 to 0x03
+     - CLZ, POPC, BREV, BSWAP
+     - leading zeros of *a* (32 for zero), ones in *a*, *a* bit-reversed, *a*
+       byte-reversed
+   * - LSU
+     - 0x00
+     - LW
+     - the memory word at byte address *a* + *i*
+   * - LSU
+     - 0x01
+     - SW
+     - stores *b* at byte address *a* + *i*, no destination
+
+The LSU model's memory is word-addressed by the byte address divided by four,
+and a word that was never stored reads as zero. A branch is an ALU
+instruction with ``branch`` set and ``dst_valid`` clear. Its ``target`` is the
+taken PC and ``rpc`` the PC at which its paths reconverge (usually the
+immediate post-dominator).
+
+.. list-table:: CTRL
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Action
+   * - 0x00
+     - NOP
+     - none
+   * - 0x01
+     - JMP
+     - the whole active mask continues at ``target``
+   * - 0x02
+     - EXIT
+     - the active threads exit
+   * - 0x03
+     - BAR
+     - the warp waits at its workgroup barrier
+   * - others
+     - illegal
+     - illegal-instruction trap
+
+CTRL instructions retire in the block and are never dispatched. An instruction
+whose ``unit`` is 5 to 7 is illegal.
+
+Execution model
+---------------
+
+Each warp runs one instruction stream. An instruction executes for the warp's
+active mask (see `Reconvergence stack`_). Within a thread, execution is
+sequential: every source operand of a dispatched sub-warp carries the value
+written by the latest earlier instruction of that thread, and never a value of a
+later one. Threads of different warps share only memory, and the block gives no
+order between the memory operations of different warps except through a
+barrier.
+
+Sub-warps
+~~~~~~~~~
+
+An execution-unit instruction with active mask *M* is dispatched as *k*
+sub-warps. Every active thread appears in exactly one of them, and no other
+thread appears.
+
+* Variant R: one sub-warp for each row *r* with a non-empty part of *M*, in
+  ascending row order. Lane *l* is valid when thread *r* x ``NUM_LANES`` + *l* is
+  active, and every ``lane_row`` entry is *r*. *k* is the number of non-empty
+  rows.
+* Variant C: *k* is the largest number of active threads in any lane column
+  (the threads of one lane). In the *j*-th sub-warp each lane carries the
+  *j*-th lowest active row of its column, or is invalid when its column has
+  fewer than *j* active threads. ``lane_row`` gives each lane's row.
+
+``lane_row`` of an invalid lane is zero in variant C and equals the
+sub-warp's row in variant R. The operand of an invalid lane or of a source
+whose ``src_valid`` bit is clear is zero.
+
+Ordering at the dispatch ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sub-warps of one warp for the ALU, MUL and SFU may be dispatched in any order,
+also across instructions. LSU sub-warps of one warp are dispatched in program
+order, and within one instruction in the order given above. Sub-warps of
+different warps may interleave freely.
+
+Fetch interface
+---------------
+
+The fetch model runs one instruction stream per warp. A START or REDIRECT
+command sets the warp's stream to ``pc`` and gives the fetch model two credits
+for that warp, replacing any it held. The fetch model presents the warp's
+instructions in stream order (*pc*, *pc* + 1, ...) with ``instr.pc`` set, one
+per credit, at most one instruction per cycle over all warps and with any
+delay. Each ``fetch_credit_valid`` gives it one more credit for
+``fetch_credit_warp``. STOP ends the stream until the next START.
+
+The block presents at most one fetch command per cycle and never presents a
+credit and a command of the same warp in the same cycle. Instructions of a warp
+presented in the cycle of its command are dropped. The fetch model presents
+only new-stream instructions of the warp from the cycle after the command. A
+credit is returned each time an instruction leaves the buffer by issue, so the
+credits returned after a command always belong to the new stream. An
+instruction of a stopped warp is dropped without error. An instruction for a
+warp that has not been started since reset, or for a running warp without a
+credit, is dropped and sets a protocol-error bit (see `Errors and traps`_).
+
+Launch interface
+----------------
+
+A launch is a header beat followed by zero or more register beats, with
+``last`` set on the final beat. ``header`` is set on the header beat only.
+
+The header gives the start PC, the thread count (1 to ``WARP_WIDTH``; threads 0
+to count - 1 are active), the workgroup index (0 to ``NUM_WARPS`` - 1) and the
+workgroup size in warps (1 to ``NUM_WARPS``). The headers of one workgroup must
+be presented one after the other. The first header of a workgroup reserves
+slots for the whole workgroup and is held (``launch_ready`` low) until that
+many unreserved slots are free. Each header of the workgroup takes the lowest
+reserved slot of the workgroup, so with free slots the warps of a workgroup get
+ascending slot numbers. A workgroup index is in use from its first header until
+all its warps have completed.
+
+A register beat writes one register of one row of the new warp. Lane *l* of
+``data`` goes to thread ``row`` x ``NUM_LANES`` + *l*, for every lane whatever
+the thread count. Registers that no beat writes have unknown contents. After the
+last beat has been written, the warp starts: its base stack entry is set and a
+START command with the start PC is presented on the fetch port. A beat may wait
+several cycles for its register bank.
+
+Dispatch and writeback
+----------------------
+
+Both directions use valid/ready. A dispatch port holds ``dispatch_valid`` and
+the payload stable until ``dispatch_ready``. A unit may hold ``dispatch_ready``
+low for any time.
+
+A unit returns exactly one record for each sub-warp it took, after at least one
+cycle and in any order, on its own writeback port. The record carries the tag,
+``lane_valid`` and ``lane_row`` of the sub-warp unchanged, ``data`` for each
+valid lane, ``write`` equal to ``tag.dst_valid`` and not ``tag.branch``, and for
+a branch the ``taken`` bit of each valid lane. A unit holds ``writeback_valid``
+and the record stable until ``writeback_ready``. The block may hold
+``writeback_ready`` low for any time, because a record is taken only when all
+its lanes have won their register banks.
+
+Every unit must be able to hold the sub-warps that the block may send it: at
+most 32 outstanding sub-warps for the ALU, MUL and SFU and 128 for the LSU,
+counted from dispatch to the acceptance of the record.
+
+Reconvergence stack
+-------------------
+
+Each warp has a stack of entries {pc, rpc, mask}. At start the stack holds one
+base entry {start pc, none, initial mask} and the warp's exited set is empty.
+The active mask is the top entry's mask less the exited set. The warp's stream
+runs at the top entry, and the top's pc is the stream's current position.
+
+Branches
+~~~~~~~~
+
+A branch is issued with the active mask *M*. Its result is known when the
+records of all its sub-warps have returned. With *T* the set of threads whose
+``taken`` bit is set:
+
+* *T* is empty: nothing changes and the stream continues at pc + 1.
+* *T* = *M*: the stream is redirected to ``target``. The stack does not change.
+* Otherwise the branch diverges. Let *N* = *M* less *T*, and the paths be the
+  taken path {``target``, ``rpc``, *T*} and the not-taken path
+  {pc + 1, ``rpc``, *N*}. A path whose pc equals ``rpc`` is not pushed.
+
+  * If ``rpc`` equals the top entry's rpc, the top entry is removed and the
+    remaining paths are pushed, taken path first.
+  * Otherwise the top entry becomes {``rpc``, old top rpc, *M*} and the
+    remaining paths are pushed above it, taken path first.
+
+  The not-taken path, when pushed, is the new top and runs first without a
+  redirect. When only the taken path is pushed, the stream is redirected to
+  ``target``. When neither is pushed the stream continues at pc + 1.
+
+A push that would make the stack hold more than ``STACK_DEPTH`` entries raises
+the stack-overflow trap (see `Errors and traps`_) and leaves the stack as it
+was. The warp issues nothing while a branch is unresolved.
+
+Reconvergence and pops
+~~~~~~~~~~~~~~~~~~~~~~
+
+When the stream reaches the top entry's rpc, and no branch, pop or redirect of
+the warp is pending, the top entry is popped. Entries whose mask is empty after
+the exited set is removed are popped too. The new top's pc becomes the stream
+position. If it equals the rpc reached, the stream continues without a redirect,
+otherwise the stream is redirected to the new top's pc. The instruction at the
+rpc is not executed before the pop. Note that a warp whose top rpc is none never
+pops, so a PC equal to an rpc field of an entry that was popped earlier has no
+effect.
+
+Other control instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* JMP redirects the stream to ``target`` without a push.
+* EXIT adds the active mask to the exited set and pops as above. When the base
+  entry's mask is empty after the exited set is removed, the warp has finished.
+  It stops fetching (STOP), completes once every record of its dispatched
+  sub-warps has returned, and presents ``done`` with ``trapped`` clear. Its slot
+  is then free for a new launch.
+* BAR makes the warp wait at its workgroup's barrier. The warp counts as
+  arrived once every record of its dispatched sub-warps has returned. The
+  barrier opens when the number of arrived warps plus the number of completed
+  warps of the workgroup equals the workgroup size. Every waiting warp then
+  continues at pc + 1 and the arrived count is cleared.
+* NOP does nothing.
+
+Issue trace
+~~~~~~~~~~~
+
+The issue trace of a warp is the sequence of (pc, active mask) of the
+instructions it executes. It follows from the kernel, the initial registers and
+the rules above alone, and is the same for every timing of the fetch model,
+the units and the other warps, except where the kernel lets warps communicate
+through memory without a barrier.
+
+Errors and traps
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+     - Report
+   * - push beyond ``STACK_DEPTH``
+     - the warp issues nothing more, stops fetching, completes after its records return
+     - stack-overflow trap, ``done.trapped`` set
+   * - CTRL opcode above 3 or ``unit`` 5 to 7
+     - as above
+     - illegal-instruction trap, ``done.trapped`` set
+   * - instruction for a warp not started since reset
+     - dropped
+     - error bit ``FETCH_DEAD_WARP``
+   * - instruction for a running warp with both entries full
+     - dropped
+     - error bit ``FETCH_NO_ENTRY``
+   * - record for a warp with no sub-warp outstanding
+     - taken and dropped
+     - error bit ``RECORD_IDLE_WARP``
+   * - header with size 0 or above ``NUM_WARPS``, thread count 0 or above
+       ``WARP_WIDTH``, or a size that differs from the size of the workgroup in use
+     - header and its register beats dropped
+     - error bit ``LAUNCH_BAD_HEADER``
+   * - header for a workgroup in use whose warps have all been launched
+     - header and its register beats dropped
+     - error bit ``LAUNCH_GROUP_FULL``
+   * - header of another workgroup while a workgroup is partly launched
+     - header and its register beats dropped
+     - error bit ``LAUNCH_INTERLEAVED``
+   * - register beat where a header is expected, header where a register beat is
+       expected, or a row not below ``ROWS``
+     - that beat dropped, a launch in progress continues
+     - error bit ``LAUNCH_BEAT_ORDER``
+
+A trap records the PC of the instruction that caused it. The first trap is
+held in the trap registers until cleared and later traps set an overflow bit.
+Error bits are sticky until written with one. ``irq`` is high while an
+enabled trap or error bit is set. A duplicated record for a warp that still has
+other sub-warps outstanding is not detected, and corrupts that warp's
+completion and scoreboard state.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - read and write of one register bank in one cycle
+     - the write goes first, unless the read has waited ``READ_WAIT_MAX`` cycles
+   * - two reads of one bank
+     - the older sub-warp first
+   * - two records writing one bank
+     - round-robin among units; launch register writes go last
+   * - read and write of one register of one thread
+     - cannot happen: a read waits for every earlier write, and a write waits
+       for every earlier read of its register
+   * - command and arriving instruction of one warp
+     - the instruction is dropped
+   * - command and credit of one warp
+     - the credit is not presented; the command gives two new credits
+   * - two warps eligible in one cycle
+     - round-robin
+   * - two complete sub-warps for one unit
+     - the older first, except as `Ordering at the dispatch ports`_ requires
+   * - EXIT while the warp's sub-warps are in the block or the units
+     - they complete normally; the warp completes after the last record
+   * - a warp waiting for credits that others keep taking
+     - after ``CREDIT_WAIT_LIMIT`` cycles of waiting, the unit is reserved for it
+   * - records of several units in one cycle
+     - each is taken when its banks are free; the order is free
+   * - launch header and free slots
+     - the header waits until its workgroup fits
+   * - trap and clear of the trap record in one cycle
+     - the clear applies first, then the new trap is recorded
+
+Reset
+-----
+
+Reset clears every control register of the block. Register-file and stack
+contents are not reset and nothing depends on them before it is written. Every
+ready and valid output is low while ``rst_n`` is low and rises no earlier than
+the first rising edge of ``clk`` after ``rst_n`` rises. A launch beat or APB
+access presented in the first cycle after reset is therefore held one cycle and
+then taken. Work in flight at reset is lost, and the fetch model and the unit
+models must be reset together with the block.
+
+Performance
+-----------
+
+The figures below are measured at the ports of the shipped builds. An issue is
+a sub-warp written into an operand collector (counted by the ``SUBWARPS``
+register).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Stream
+     - Target
+   * - issue rate
+     - two-source ALU instructions with random source and destination
+       registers and no dependence inside a warp, 8 or more ready warps, full
+       and one-row masks, units always ready
+     - 0.9 sub-warps per cycle or more
+   * - collect latency
+     - the same stream with writebacks presented on half of the cycles,
+       counted from the cycle a sub-warp enters a collector to the cycle it is
+       complete (internal, measured by the operand-path testbench)
+     - median 2 cycles or less, 99th percentile 6 or less
+   * - issue-slot use
+     - 16 full warps, each looping over eight ALU instructions and one load,
+       the ALU instruction after the load reading its result, load latency
+       uniform over 100 to 300 cycles
+     - 70 % of cycles or more

@@ -1,0 +1,186 @@
+module gzws_scoreboard
+  import gzws_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic         [     NUM_WARPS-1:0]   ibuf_head_valid,
+    input  instr_t       [     NUM_WARPS-1:0]   ibuf_head_instr,
+    input  logic                                sched_issue_valid_s1,
+    input  issue_t                              sched_issue_s1,
+    input  source_read_t [  FORMER_READS-1:0]   former_scoreboard_reads,
+    input  source_read_t [ OPERAND_READS-1:0]   operand_scoreboard_reads,
+    input  logic         [NUM_EXEC_UNITS-1:0]   writeback_scoreboard_release_valid,
+    input  release_t     [NUM_EXEC_UNITS-1:0]   writeback_scoreboard_release,
+    input  logic                                launch_warp_start_valid,
+    input  warp_start_t                         launch_warp_start,
+    output logic         [     NUM_WARPS-1:0]   scoreboard_sched_pass,
+    output logic         [     NUM_WARPS-1:0]   scoreboard_sched_long_wait,
+    output logic         [     NUM_WARPS-1:0]   scoreboard_warp_drained
+);
+
+  localparam int UNREAD_READS = FORMER_READS + OPERAND_READS;
+  localparam int RELEASE_COUNT_W = $clog2(NUM_EXEC_UNITS + 1);
+
+  typedef logic [OUTSTANDING_W-1:0] outstanding_t;
+
+  count_t       [NUM_WARPS-1:0][NUM_REGS-1:0] count_q;
+  count_t       [NUM_WARPS-1:0][NUM_REGS-1:0] count_d;
+  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] count_enable;
+  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] long_q;
+  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] long_d;
+  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] pending;
+  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] release_hit;
+  outstanding_t [NUM_WARPS-1:0]               outstanding_q;
+  outstanding_t [NUM_WARPS-1:0]               outstanding_d;
+  logic         [NUM_WARPS-1:0]               outstanding_enable;
+
+  logic                                       issue_exec_s1;
+  logic                                       issue_write_s1;
+  logic                                       issue_long_s1;
+  logic         [NUM_WARPS-1:0]               launch_clear;
+  source_read_t [ UNREAD_READS-1:0]           unread_reads;
+
+  // issue and launch decode
+  assign issue_exec_s1 = sched_issue_valid_s1 && is_exec_unit(sched_issue_s1.instr.unit);
+  assign issue_write_s1 = issue_exec_s1 && sched_issue_s1.instr.dst_valid;
+  assign issue_long_s1 = sched_issue_s1.instr.unit == UNIT_LSU;
+
+  always_comb begin
+    launch_clear = '0;
+    if (launch_warp_start_valid) begin
+      launch_clear[launch_warp_start.warp] = 1'b1;
+    end
+  end
+
+  // release decode
+  always_comb begin
+    release_hit = '0;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (writeback_scoreboard_release_valid[unit] && writeback_scoreboard_release[unit].write) begin
+        release_hit[writeback_scoreboard_release[unit].warp][writeback_scoreboard_release[unit].register_index] = 1'b1;
+      end
+    end
+  end
+
+  // pending counts and long-latency flags
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
+        pending[warp][register_index] = count_q[warp][register_index] != '0;
+        count_d[warp][register_index] = count_q[warp][register_index] - 1'b1;
+        long_d[warp][register_index] = long_q[warp][register_index] &&
+            count_q[warp][register_index] != count_t'(1);
+        count_enable[warp][register_index] = release_hit[warp][register_index];
+        if (issue_write_s1 && sched_issue_s1.warp == warp_t'(warp) &&
+            sched_issue_s1.instr.dst_reg == reg_t'(register_index)) begin
+          count_d[warp][register_index] = sched_issue_s1.count;
+          long_d[warp][register_index] = issue_long_s1;
+          count_enable[warp][register_index] = 1'b1;
+        end
+        if (launch_clear[warp]) begin
+          count_d[warp][register_index] = '0;
+          long_d[warp][register_index] = 1'b0;
+          count_enable[warp][register_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      long_q  <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
+          if (count_enable[warp][register_index]) begin
+            count_q[warp][register_index] <= count_d[warp][register_index];
+            long_q[warp][register_index]  <= long_d[warp][register_index];
+          end
+        end
+      end
+    end
+  end
+
+  // outstanding sub-warps per warp
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      logic [RELEASE_COUNT_W-1:0] returned;
+      logic                       added;
+      returned = '0;
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (writeback_scoreboard_release_valid[unit] &&
+            writeback_scoreboard_release[unit].warp == warp_t'(warp)) begin
+          returned = returned + 1'b1;
+        end
+      end
+      added = issue_exec_s1 && sched_issue_s1.warp == warp_t'(warp);
+      outstanding_d[warp] = outstanding_q[warp] - OUTSTANDING_W'(returned) +
+          (added ? OUTSTANDING_W'(sched_issue_s1.count) : '0);
+      outstanding_enable[warp] = added || returned != '0 || launch_clear[warp];
+      if (launch_clear[warp]) begin
+        outstanding_d[warp] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (outstanding_enable[warp]) begin
+          outstanding_q[warp] <= outstanding_d[warp];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      scoreboard_warp_drained[warp] = outstanding_q[warp] == '0;
+    end
+  end
+
+  // hazard check of every buffer head
+  assign unread_reads = {operand_scoreboard_reads, former_scoreboard_reads};
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      instr_t head;
+      logic   blocked;
+      logic   long_blocked;
+      logic   unread;
+      head = ibuf_head_instr[warp];
+      blocked = 1'b0;
+      long_blocked = 1'b0;
+      unread = 1'b0;
+
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (head.src_valid[source]) begin
+          blocked = blocked || pending[warp][head.src_reg[source]];
+          long_blocked = long_blocked || long_q[warp][head.src_reg[source]];
+        end
+      end
+
+      if (head.dst_valid) begin
+        blocked = blocked || pending[warp][head.dst_reg];
+        long_blocked = long_blocked || long_q[warp][head.dst_reg];
+      end
+
+      // the destination must not overwrite a source that an older instruction has yet to read
+      for (int read = 0; read < UNREAD_READS; read++) begin
+        if (unread_reads[read].valid && unread_reads[read].warp == warp_t'(warp) &&
+            unread_reads[read].register_index == head.dst_reg) begin
+          unread = 1'b1;
+        end
+      end
+      blocked = blocked || (head.dst_valid && unread);
+
+      scoreboard_sched_pass[warp] = !is_exec_unit(head.unit) || !blocked;
+      scoreboard_sched_long_wait[warp] = ibuf_head_valid[warp] && is_exec_unit(head.unit) &&
+          long_blocked;
+    end
+  end
+
+endmodule

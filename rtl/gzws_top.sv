@@ -1,0 +1,301 @@
+module gzws_top
+  import gzws_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+
+    // fetch
+    input  logic                                  fetch_instr_valid,
+    input  fetch_instr_t                          fetch_instr,
+    output logic                                  fetch_ctrl_valid,
+    output fetch_ctrl_t                           fetch_ctrl,
+    output logic                                  fetch_credit_valid,
+    output warp_t                                 fetch_credit_warp,
+
+    // launch
+    input  logic                                  launch_valid,
+    output logic                                  launch_ready,
+    input  launch_beat_t                          launch_beat,
+
+    // dispatch, one port per execution unit
+    output logic         [NUM_EXEC_UNITS-1:0]     dispatch_valid,
+    input  logic         [NUM_EXEC_UNITS-1:0]     dispatch_ready,
+    output dispatch_t    [NUM_EXEC_UNITS-1:0]     dispatch_subwarp,
+
+    // writeback, one port per execution unit
+    input  logic         [NUM_EXEC_UNITS-1:0]     writeback_valid,
+    output logic         [NUM_EXEC_UNITS-1:0]     writeback_ready,
+    input  writeback_t   [NUM_EXEC_UNITS-1:0]     writeback_record,
+
+    // completion
+    output logic                                  done_valid,
+    output done_t                                 done,
+
+    // registers
+    input  logic                                  apb_psel,
+    input  logic                                  apb_penable,
+    input  logic                                  apb_pwrite,
+    input  logic         [CSR_ADDR_W-1:0]         apb_paddr,
+    input  logic         [31:0]                   apb_pwdata,
+    output logic         [31:0]                   apb_prdata,
+    output logic                                  apb_pready,
+    output logic                                  apb_pslverr,
+    output logic                                  irq
+);
+
+  // launch
+  logic                                                launch_writeback_valid;
+  launch_write_t                                       launch_writeback_write;
+  logic                                                writeback_launch_ready;
+  logic                                                launch_warp_start_valid;
+  warp_start_t                                         launch_warp_start;
+  errors_t                                             launch_csr_error;
+
+  // instruction buffer
+  logic          [NUM_WARPS-1:0]                       ibuf_head_valid;
+  instr_t        [NUM_WARPS-1:0]                       ibuf_head_instr;
+  errors_t                                             ibuf_csr_error;
+
+  // scheduler
+  logic                                                sched_ibuf_pop_valid_s0;
+  warp_t                                               sched_ibuf_pop_warp_s0;
+  logic                                                sched_issue_valid_s1;
+  issue_t                                              sched_issue_s1;
+  logic                                                sched_csr_idle;
+
+  // scoreboard
+  logic          [NUM_WARPS-1:0]                       scoreboard_sched_pass;
+  logic          [NUM_WARPS-1:0]                       scoreboard_sched_long_wait;
+  logic          [NUM_WARPS-1:0]                       scoreboard_warp_drained;
+
+  // reconvergence
+  logic          [NUM_WARPS-1:0]                       reconv_sched_ready;
+  mask_t         [NUM_WARPS-1:0]                       reconv_sched_mask;
+  count_t        [NUM_WARPS-1:0]                       reconv_sched_count;
+  logic          [NUM_WARPS-1:0]                       reconv_sched_barrier_wait;
+  logic          [NUM_WARPS-1:0]                       reconv_warp_live;
+  logic                                                reconv_ibuf_ctrl_valid;
+  fetch_ctrl_t                                         reconv_ibuf_ctrl;
+  logic                                                reconv_csr_trap_valid;
+  trap_t                                               reconv_csr_trap;
+
+  // former
+  logic                                                former_sched_queue_pop;
+  logic                                                former_operand_alloc_valid_c0;
+  subwarp_t                                            former_operand_alloc_c0;
+  logic                                                operand_former_ready_c0;
+  source_read_t  [FORMER_READS-1:0]                     former_scoreboard_reads;
+  logic                                                former_csr_subwarp;
+
+  // operand collectors and register file
+  source_read_t  [OPERAND_READS-1:0]                    operand_scoreboard_reads;
+  logic          [NUM_COLLECTORS-1:0]                  operand_dispatch_busy;
+  logic          [NUM_COLLECTORS-1:0]                  operand_dispatch_complete;
+  unit_e         [NUM_COLLECTORS-1:0]                  operand_dispatch_unit;
+  dispatch_t     [NUM_COLLECTORS-1:0]                  operand_dispatch_subwarp;
+  logic          [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] operand_dispatch_older;
+  logic          [NUM_COLLECTORS-1:0]                  dispatch_operand_take;
+  logic          [NUM_LANES-1:0][NUM_BANKS-1:0]        operand_writeback_bank_urgent;
+
+  // writeback
+  logic          [NUM_LANES-1:0][NUM_BANKS-1:0]        writeback_operand_write_valid;
+  logic          [NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] writeback_operand_write_address;
+  data_t         [NUM_LANES-1:0][NUM_BANKS-1:0]        writeback_operand_write_data;
+  logic          [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_release_valid;
+  release_t      [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_release;
+  logic          [NUM_EXEC_UNITS-1:0]                  writeback_sched_credit_return;
+  logic                                                writeback_reconv_branch_valid;
+  branch_record_t                                      writeback_reconv_branch;
+  errors_t                                             writeback_csr_error;
+
+  gzws_launch u_launch (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .launch_valid           (launch_valid),
+      .launch_ready           (launch_ready),
+      .launch_beat            (launch_beat),
+      .launch_writeback_valid (launch_writeback_valid),
+      .launch_writeback_write (launch_writeback_write),
+      .writeback_launch_ready (writeback_launch_ready),
+      .launch_warp_start_valid(launch_warp_start_valid),
+      .launch_warp_start      (launch_warp_start),
+      .done_valid             (done_valid),
+      .done                   (done),
+      .launch_csr_error       (launch_csr_error)
+  );
+
+  gzws_ibuf u_ibuf (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .fetch_instr_valid      (fetch_instr_valid),
+      .fetch_instr            (fetch_instr),
+      .fetch_ctrl_valid       (fetch_ctrl_valid),
+      .fetch_ctrl             (fetch_ctrl),
+      .fetch_credit_valid     (fetch_credit_valid),
+      .fetch_credit_warp      (fetch_credit_warp),
+      .reconv_ibuf_ctrl_valid (reconv_ibuf_ctrl_valid),
+      .reconv_ibuf_ctrl       (reconv_ibuf_ctrl),
+      .sched_ibuf_pop_valid_s0(sched_ibuf_pop_valid_s0),
+      .sched_ibuf_pop_warp_s0 (sched_ibuf_pop_warp_s0),
+      .ibuf_head_valid        (ibuf_head_valid),
+      .ibuf_head_instr        (ibuf_head_instr),
+      .ibuf_csr_error         (ibuf_csr_error)
+  );
+
+  gzws_scheduler u_scheduler (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ibuf_head_valid              (ibuf_head_valid),
+      .ibuf_head_instr              (ibuf_head_instr),
+      .reconv_sched_ready           (reconv_sched_ready),
+      .reconv_sched_mask            (reconv_sched_mask),
+      .reconv_sched_count           (reconv_sched_count),
+      .reconv_sched_barrier_wait    (reconv_sched_barrier_wait),
+      .reconv_warp_live             (reconv_warp_live),
+      .scoreboard_sched_pass        (scoreboard_sched_pass),
+      .scoreboard_sched_long_wait   (scoreboard_sched_long_wait),
+      .writeback_sched_credit_return(writeback_sched_credit_return),
+      .former_sched_queue_pop       (former_sched_queue_pop),
+      .launch_warp_start_valid      (launch_warp_start_valid),
+      .launch_warp_start            (launch_warp_start),
+      .sched_ibuf_pop_valid_s0      (sched_ibuf_pop_valid_s0),
+      .sched_ibuf_pop_warp_s0       (sched_ibuf_pop_warp_s0),
+      .sched_issue_valid_s1         (sched_issue_valid_s1),
+      .sched_issue_s1               (sched_issue_s1),
+      .sched_csr_idle               (sched_csr_idle)
+  );
+
+  gzws_scoreboard u_scoreboard (
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .ibuf_head_valid                   (ibuf_head_valid),
+      .ibuf_head_instr                   (ibuf_head_instr),
+      .sched_issue_valid_s1              (sched_issue_valid_s1),
+      .sched_issue_s1                    (sched_issue_s1),
+      .former_scoreboard_reads           (former_scoreboard_reads),
+      .operand_scoreboard_reads          (operand_scoreboard_reads),
+      .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
+      .writeback_scoreboard_release      (writeback_scoreboard_release),
+      .launch_warp_start_valid           (launch_warp_start_valid),
+      .launch_warp_start                 (launch_warp_start),
+      .scoreboard_sched_pass             (scoreboard_sched_pass),
+      .scoreboard_sched_long_wait        (scoreboard_sched_long_wait),
+      .scoreboard_warp_drained           (scoreboard_warp_drained)
+  );
+
+  gzws_reconv u_reconv (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ibuf_head_valid              (ibuf_head_valid),
+      .ibuf_head_instr              (ibuf_head_instr),
+      .sched_issue_valid_s1         (sched_issue_valid_s1),
+      .sched_issue_s1               (sched_issue_s1),
+      .writeback_reconv_branch_valid(writeback_reconv_branch_valid),
+      .writeback_reconv_branch      (writeback_reconv_branch),
+      .scoreboard_warp_drained      (scoreboard_warp_drained),
+      .launch_warp_start_valid      (launch_warp_start_valid),
+      .launch_warp_start            (launch_warp_start),
+      .reconv_sched_ready           (reconv_sched_ready),
+      .reconv_sched_mask            (reconv_sched_mask),
+      .reconv_sched_count           (reconv_sched_count),
+      .reconv_sched_barrier_wait    (reconv_sched_barrier_wait),
+      .reconv_warp_live             (reconv_warp_live),
+      .reconv_ibuf_ctrl_valid       (reconv_ibuf_ctrl_valid),
+      .reconv_ibuf_ctrl             (reconv_ibuf_ctrl),
+      .done_valid                   (done_valid),
+      .done                         (done),
+      .reconv_csr_trap_valid        (reconv_csr_trap_valid),
+      .reconv_csr_trap              (reconv_csr_trap)
+  );
+
+  gzws_former u_former (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .sched_issue_valid_s1         (sched_issue_valid_s1),
+      .sched_issue_s1               (sched_issue_s1),
+      .former_sched_queue_pop       (former_sched_queue_pop),
+      .former_operand_alloc_valid_c0(former_operand_alloc_valid_c0),
+      .former_operand_alloc_c0      (former_operand_alloc_c0),
+      .operand_former_ready_c0      (operand_former_ready_c0),
+      .former_scoreboard_reads      (former_scoreboard_reads),
+      .former_csr_subwarp           (former_csr_subwarp)
+  );
+
+  gzws_operand u_operand (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .former_operand_alloc_valid_c0  (former_operand_alloc_valid_c0),
+      .former_operand_alloc_c0        (former_operand_alloc_c0),
+      .operand_former_ready_c0        (operand_former_ready_c0),
+      .operand_scoreboard_reads       (operand_scoreboard_reads),
+      .operand_dispatch_busy          (operand_dispatch_busy),
+      .operand_dispatch_complete      (operand_dispatch_complete),
+      .operand_dispatch_unit          (operand_dispatch_unit),
+      .operand_dispatch_subwarp       (operand_dispatch_subwarp),
+      .operand_dispatch_older         (operand_dispatch_older),
+      .dispatch_operand_take          (dispatch_operand_take),
+      .writeback_operand_write_valid  (writeback_operand_write_valid),
+      .writeback_operand_write_address(writeback_operand_write_address),
+      .writeback_operand_write_data   (writeback_operand_write_data),
+      .operand_writeback_bank_urgent  (operand_writeback_bank_urgent)
+  );
+
+  gzws_dispatch u_dispatch (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .operand_dispatch_busy    (operand_dispatch_busy),
+      .operand_dispatch_complete(operand_dispatch_complete),
+      .operand_dispatch_unit    (operand_dispatch_unit),
+      .operand_dispatch_subwarp (operand_dispatch_subwarp),
+      .operand_dispatch_older   (operand_dispatch_older),
+      .dispatch_operand_take    (dispatch_operand_take),
+      .dispatch_valid           (dispatch_valid),
+      .dispatch_ready           (dispatch_ready),
+      .dispatch_subwarp         (dispatch_subwarp)
+  );
+
+  gzws_writeback u_writeback (
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .writeback_valid                   (writeback_valid),
+      .writeback_ready                   (writeback_ready),
+      .writeback_record                  (writeback_record),
+      .launch_writeback_valid            (launch_writeback_valid),
+      .launch_writeback_write            (launch_writeback_write),
+      .writeback_launch_ready            (writeback_launch_ready),
+      .operand_writeback_bank_urgent     (operand_writeback_bank_urgent),
+      .writeback_operand_write_valid     (writeback_operand_write_valid),
+      .writeback_operand_write_address   (writeback_operand_write_address),
+      .writeback_operand_write_data      (writeback_operand_write_data),
+      .scoreboard_warp_drained           (scoreboard_warp_drained),
+      .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
+      .writeback_scoreboard_release      (writeback_scoreboard_release),
+      .writeback_sched_credit_return     (writeback_sched_credit_return),
+      .writeback_reconv_branch_valid     (writeback_reconv_branch_valid),
+      .writeback_reconv_branch           (writeback_reconv_branch),
+      .writeback_csr_error               (writeback_csr_error)
+  );
+
+  gzws_csr u_csr (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .apb_psel             (apb_psel),
+      .apb_penable          (apb_penable),
+      .apb_pwrite           (apb_pwrite),
+      .apb_paddr            (apb_paddr),
+      .apb_pwdata           (apb_pwdata),
+      .apb_prdata           (apb_prdata),
+      .apb_pready           (apb_pready),
+      .apb_pslverr          (apb_pslverr),
+      .irq                  (irq),
+      .launch_csr_error     (launch_csr_error),
+      .ibuf_csr_error       (ibuf_csr_error),
+      .writeback_csr_error  (writeback_csr_error),
+      .reconv_csr_trap_valid(reconv_csr_trap_valid),
+      .reconv_csr_trap      (reconv_csr_trap),
+      .reconv_warp_live     (reconv_warp_live),
+      .former_csr_subwarp   (former_csr_subwarp),
+      .sched_csr_idle       (sched_csr_idle)
+  );
+
+endmodule
