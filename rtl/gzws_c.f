@@ -9,6 +9,8 @@ rtl/gzws_launch.sv
 rtl/gzws_ibuf.sv
 rtl/gzws_scheduler.sv
 rtl/gzws_scoreboard.sv
+rtl/gzws_reconv_stack.sv
+rtl/gzws_reconv_barrier.sv
 rtl/gzws_reconv.sv
 rtl/gzws_former.sv
 rtl/gzws_collector.sv

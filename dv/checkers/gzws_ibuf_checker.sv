@@ -1,0 +1,100 @@
+module gzws_ibuf_checker
+  import gzws_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fetch_instr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fetch_instr_t                 fetch_instr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         fetch_ctrl_valid,
+    input fetch_ctrl_t                  fetch_ctrl,
+    input logic                         fetch_credit_valid,
+    input warp_t                        fetch_credit_warp,
+    input logic                         reconv_ibuf_ctrl_valid,
+    input fetch_ctrl_t                  reconv_ibuf_ctrl,
+    input logic                         sched_ibuf_pop_valid_s0,
+    input warp_t                        sched_ibuf_pop_warp_s0,
+    input errors_t                      ibuf_csr_error,
+    input logic         [NUM_WARPS-1:0] head_valid_q,
+    input logic         [NUM_WARPS-1:0] next_valid_q
+);
+
+  // Credits held by fetch, as seen at the port: reset by each presented command, spent by
+  // each arriving instruction and refilled by each presented credit.
+  int held_q[NUM_WARPS];
+  int held_next[NUM_WARPS];
+  logic [NUM_WARPS-1:0] over_committed;
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      held_next[warp] = held_q[warp];
+      if (fetch_ctrl_valid && fetch_ctrl.warp == warp_t'(warp)) begin
+        held_next[warp] = fetch_ctrl.cmd == FETCH_STOP ? 0 : IBUF_DEPTH;
+      end else begin
+        if (fetch_instr_valid && fetch_instr.warp == warp_t'(warp)) begin
+          held_next[warp] = held_next[warp] - 1;
+        end
+        if (fetch_credit_valid && fetch_credit_warp == warp_t'(warp)) begin
+          held_next[warp] = held_next[warp] + 1;
+        end
+      end
+      over_committed[warp] = held_q[warp] + int'(head_valid_q[warp]) +
+          int'(next_valid_q[warp]) +
+          int'(fetch_credit_valid && fetch_credit_warp == warp_t'(warp)) > IBUF_DEPTH;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        held_q[warp] <= 0;
+      end
+    end else begin
+      held_q <= held_next;
+    end
+  end
+
+  // entries
+  a_entries_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (next_valid_q & ~head_valid_q) == '0);
+
+  a_pop_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ibuf_pop_valid_s0 |-> head_valid_q[sched_ibuf_pop_warp_s0]);
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reconv_ibuf_ctrl_valid |=> !head_valid_q[$past(
+      reconv_ibuf_ctrl.warp
+  )]);
+
+  // credits
+  a_credit_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_credit_valid |-> $past(
+      sched_ibuf_pop_valid_s0
+  ) && $past(
+      sched_ibuf_pop_warp_s0
+  ) == fetch_credit_warp);
+
+  a_credit_not_with_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_ctrl_valid && fetch_credit_valid |-> fetch_ctrl.warp != fetch_credit_warp);
+
+  a_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) over_committed == '0);
+
+  // commands
+  a_command_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ctrl_valid == $past(
+      reconv_ibuf_ctrl_valid
+  ) && (!fetch_ctrl_valid || fetch_ctrl == $past(
+      reconv_ibuf_ctrl
+  )));
+
+  a_error_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ibuf_csr_error));
+
+endmodule
+
+bind gzws_ibuf gzws_ibuf_checker u_ibuf_checker (.*);

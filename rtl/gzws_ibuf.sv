@@ -1,0 +1,203 @@
+module gzws_ibuf
+  import gzws_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         fetch_instr_valid,
+    input  fetch_instr_t                 fetch_instr,
+    output logic                         fetch_ctrl_valid,
+    output fetch_ctrl_t                  fetch_ctrl,
+    output logic                         fetch_credit_valid,
+    output warp_t                        fetch_credit_warp,
+    input  logic                         reconv_ibuf_ctrl_valid,
+    input  fetch_ctrl_t                  reconv_ibuf_ctrl,
+    input  logic                         sched_ibuf_pop_valid_s0,
+    input  warp_t                        sched_ibuf_pop_warp_s0,
+    output logic         [NUM_WARPS-1:0] ibuf_head_valid,
+    output instr_t       [NUM_WARPS-1:0] ibuf_head_instr,
+    output errors_t                      ibuf_csr_error
+);
+
+  typedef enum logic [1:0] {
+    WARP_IDLE    = 2'd0,
+    WARP_RUNNING = 2'd1,
+    WARP_STOPPED = 2'd2
+  } warp_state_e;
+
+  // per-warp state
+  warp_state_e [NUM_WARPS-1:0] warp_state_q;
+  logic        [NUM_WARPS-1:0] head_valid_q;
+  logic        [NUM_WARPS-1:0] next_valid_q;
+  instr_t      [NUM_WARPS-1:0] head_instr_q;
+  instr_t      [NUM_WARPS-1:0] next_instr_q;
+
+  logic                        fetch_ctrl_valid_q;
+  fetch_ctrl_t                 fetch_ctrl_q;
+  logic                        fetch_credit_valid_q;
+  warp_t                       fetch_credit_warp_q;
+  errors_t                     ibuf_csr_error_q;
+
+  // arriving instruction
+  warp_t                       instr_warp;
+  logic                        instr_warp_exists;
+  logic                        instr_in_flush;
+  logic                        instr_popped;
+  logic                        instr_room;
+  logic                        instr_live;
+  logic        [NUM_WARPS-1:0] instr_decode;
+  logic        [NUM_WARPS-1:0] pop_decode;
+  warp_state_e                 instr_state;
+  logic                        instr_accept;
+  errors_t                     instr_error;
+
+  // per-warp controls
+  logic                        pop_valid;
+  logic                        pop_flushed;
+  logic        [NUM_WARPS-1:0] warp_flush;
+  logic        [NUM_WARPS-1:0] warp_pop;
+  logic        [NUM_WARPS-1:0] warp_write;
+  logic        [NUM_WARPS-1:0] head_load;
+  logic        [NUM_WARPS-1:0] head_from_next;
+  logic        [NUM_WARPS-1:0] next_load;
+  logic        [NUM_WARPS-1:0] entry_update;
+  logic        [NUM_WARPS-1:0] head_valid_d;
+  logic        [NUM_WARPS-1:0] next_valid_d;
+
+  // A pop is honored only on a valid head, so a stray pick never returns a credit that
+  // the fetch model does not owe.
+  assign pop_valid = sched_ibuf_pop_valid_s0 && (pop_decode & head_valid_q) != '0;
+  assign pop_flushed = reconv_ibuf_ctrl_valid && reconv_ibuf_ctrl.warp == sched_ibuf_pop_warp_s0;
+
+  // Instructions are dropped without error in the request and presentation cycles of a
+  // control command for their warp, because fetch may still send the old stream then.
+  assign instr_warp = fetch_instr.warp;
+  assign instr_in_flush = (reconv_ibuf_ctrl_valid && reconv_ibuf_ctrl.warp == instr_warp) ||
+      (fetch_ctrl_valid_q && fetch_ctrl_q.warp == instr_warp);
+  assign instr_popped = pop_valid && sched_ibuf_pop_warp_s0 == instr_warp;
+  assign instr_room = (instr_decode & next_valid_q) == '0 || instr_popped;
+  assign instr_warp_exists = instr_decode != '0;
+
+  // lookups by decode, so a warp index past NUM_WARPS matches nothing
+  always_comb begin
+    instr_state = WARP_IDLE;
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      instr_decode[warp] = instr_warp == warp_t'(warp);
+      pop_decode[warp]   = sched_ibuf_pop_warp_s0 == warp_t'(warp);
+      if (instr_decode[warp]) begin
+        instr_state = warp_state_q[warp];
+      end
+    end
+  end
+
+  assign instr_live   = fetch_instr_valid && instr_warp_exists && !instr_in_flush;
+  assign instr_accept = instr_live && instr_state == WARP_RUNNING && instr_room;
+
+  always_comb begin
+    instr_error = '0;
+    instr_error[ERR_FETCH_NO_ENTRY] = instr_live && instr_state == WARP_RUNNING && !instr_room;
+    instr_error[ERR_FETCH_DEAD_WARP] = fetch_instr_valid &&
+        (!instr_warp_exists || (!instr_in_flush && instr_state == WARP_IDLE));
+  end
+
+  // entry moves
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      warp_flush[warp] = reconv_ibuf_ctrl_valid && reconv_ibuf_ctrl.warp == warp_t'(warp);
+      warp_pop[warp] = pop_valid && pop_decode[warp];
+      warp_write[warp] = instr_accept && instr_decode[warp];
+
+      head_from_next[warp] = warp_pop[warp] && next_valid_q[warp];
+      head_load[warp] = head_from_next[warp] ||
+          (warp_write[warp] && (!head_valid_q[warp] || warp_pop[warp]));
+      next_load[warp] = warp_write[warp] && head_valid_q[warp] &&
+          (next_valid_q[warp] || !warp_pop[warp]);
+
+      entry_update[warp] = warp_flush[warp] || warp_pop[warp] || warp_write[warp];
+      head_valid_d[warp] = !warp_flush[warp] &&
+          (head_load[warp] || (head_valid_q[warp] && !warp_pop[warp]));
+      next_valid_d[warp] = !warp_flush[warp] &&
+          (next_load[warp] || (next_valid_q[warp] && !warp_pop[warp]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+      next_valid_q <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (entry_update[warp]) begin
+          head_valid_q[warp] <= head_valid_d[warp];
+          next_valid_q[warp] <= next_valid_d[warp];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      if (head_load[warp]) begin
+        head_instr_q[warp] <= head_from_next[warp] ? next_instr_q[warp] : fetch_instr.instr;
+      end
+      if (next_load[warp]) begin
+        next_instr_q[warp] <= fetch_instr.instr;
+      end
+    end
+  end
+
+  // warp state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warp_state_q <= {NUM_WARPS{WARP_IDLE}};
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (warp_flush[warp]) begin
+          warp_state_q[warp] <= reconv_ibuf_ctrl.cmd == FETCH_STOP ? WARP_STOPPED : WARP_RUNNING;
+        end
+      end
+    end
+  end
+
+  // fetch control and credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_ctrl_valid_q <= 1'b0;
+      fetch_ctrl_q       <= '0;
+    end else begin
+      fetch_ctrl_valid_q <= reconv_ibuf_ctrl_valid;
+      if (reconv_ibuf_ctrl_valid) begin
+        fetch_ctrl_q <= reconv_ibuf_ctrl;
+      end
+    end
+  end
+
+  // a credit that would meet its own warp's command is dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_credit_valid_q <= 1'b0;
+      fetch_credit_warp_q  <= '0;
+    end else begin
+      fetch_credit_valid_q <= pop_valid && !pop_flushed;
+      if (pop_valid) begin
+        fetch_credit_warp_q <= sched_ibuf_pop_warp_s0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibuf_csr_error_q <= '0;
+    end else begin
+      ibuf_csr_error_q <= instr_error;
+    end
+  end
+
+  assign fetch_ctrl_valid = fetch_ctrl_valid_q;
+  assign fetch_ctrl = fetch_ctrl_q;
+  assign fetch_credit_valid = fetch_credit_valid_q;
+  assign fetch_credit_warp = fetch_credit_warp_q;
+  assign ibuf_head_valid = head_valid_q;
+  assign ibuf_head_instr = head_instr_q;
+  assign ibuf_csr_error = ibuf_csr_error_q;
+
+endmodule
