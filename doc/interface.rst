@@ -491,6 +491,18 @@ reserved slot of the workgroup, so with free slots the warps of a workgroup get
 ascending slot numbers. A workgroup index is in use from its first header until
 all its warps have completed.
 
+``launch_ready`` is a one-cycle pulse given after the beat on the port has been
+checked, so the port takes at most one beat every two cycles. A new workgroup
+reserves the lowest free slots. When a header has several faults, the error
+bit reported is the first that applies in this order: a size or thread count
+out of range (``LAUNCH_BAD_HEADER``), another workgroup partly launched
+(``LAUNCH_INTERLEAVED``), a size that differs from the workgroup in use
+(``LAUNCH_BAD_HEADER``), every warp of the workgroup already launched
+(``LAUNCH_GROUP_FULL``). A warp completion in the cycle a header is taken
+frees its slot only after that header has been judged. A dropped register beat
+that has ``last`` set still ends the launch, and the warp starts. Two warps can
+start in consecutive cycles.
+
 A register beat writes one register of one row of the new warp. Lane *l* of
 ``data`` goes to thread ``row`` x ``NUM_LANES`` + *l*, for every lane whatever
 the thread count. Registers that no beat writes have unknown contents. After the

@@ -1,0 +1,141 @@
+Microarchitecture
+=================
+
+The block is a seven-stage issue pipeline around a banked register file. A
+scheduler picks one warp instruction per cycle, a sub-warp former splits it
+into sub-warps of ``NUM_LANES`` threads, operand collectors gather three source
+operands per lane, and a dispatch stage hands complete sub-warps to the four
+execution-unit ports. Writebacks return through an arbiter that shares the
+register banks with the collectors. A reconvergence unit keeps a stack per warp
+and steers the fetch model.
+
+.. code-block:: text
+
+    fetch model                                            unit models
+        | instr                                       dispatch x4 ^
+        v                                                         |
+     [ibuf]--heads-->[scheduler]--S1-->[former]--C0-->[operand]-->[dispatch]
+        ^                |  ^             |             |   ^
+        | commands       |  | credits     | WAR list    |   | bank writes
+        |                v  |             v             v   |
+     [reconv]<--------[scoreboard]<--------------------[writeback]<-- records x4
+        ^  stack RAM           ^ releases                   ^
+        |                      |                            |
+     [launch]------------------+------ register beats ------+
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0 pick
+     - registered per-warp eligibility, live check of unit credits and former
+       queue space, round-robin pick, charge of credits and a queue entry,
+       buffer pop
+   * - S1 issue
+     - scoreboard set, branch and CTRL handling, former queue write
+   * - S2 form
+     - one sub-warp per cycle into the former's output register
+   * - C0 allocate
+     - sub-warp written into a free collector, its reads arbitrated in the same
+       cycle and presented to the banks at the end of it
+   * - C1 read
+     - bank read data registered into the collector
+   * - C2 dispatch
+     - complete collector moved into the unit's dispatch queue, collector free
+       for a new sub-warp in the same cycle
+   * - W0 writeback
+     - bank write arbitration, bank write, scoreboard release, credit return,
+       branch merge
+
+Eligibility is registered, so the scoreboard lookup never sits on the pick
+path. A warp picked in cycle *t* is not picked in *t* + 1 or *t* + 2, which
+covers the latency of that register. Shared resources (unit credits and former
+queue space) change with every pick, so the scheduler holds these counters
+itself and checks and charges them in the pick cycle.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``gzws_top``
+     - wiring only
+   * - ``gzws_pkg``
+     - parameters, enums, records, register-bank mapping
+   * - ``gzws_launch``
+     - launch port, slot reservation per workgroup, initial register writes, warp start
+   * - ``gzws_ibuf``
+     - two decoded entries per warp, fetch credits and commands, flush
+   * - ``gzws_scheduler``
+     - eligibility, round-robin pick, unit credits, former queue space, credit reservation
+   * - ``gzws_scoreboard``
+     - pending-write counts, long-latency flags, WAR check, outstanding sub-warps per warp
+   * - ``gzws_reconv``
+     - per-warp stack, branch resolution, exit, barrier, traps, completion
+   * - ``gzws_former``
+     - former queue and sub-warp formation
+   * - ``gzws_operand``
+     - collectors, bank arbiter and register file
+   * - ``gzws_dispatch``
+     - per-unit dispatch queues, age order, LSU order per warp
+   * - ``gzws_writeback``
+     - record skids, bank write arbitration, releases, branch records
+   * - ``gzws_csr``
+     - APB registers
+   * - ``gzws_ram_1rw``, ``gzws_rr_arbiter``, ``gzws_fifo``
+     - common blocks
+
+Assertions sit in bound checker modules (``gzws_<unit>_checker`` in
+``dv/checkers``).
+
+Register file
+-------------
+
+Register *g* of thread row *r* of warp *w* is held in lane *t* mod
+``NUM_LANES``, bank (*g* + *w* + *r*) mod ``NUM_BANKS``, at address {*w*, *r*,
+*g* / ``NUM_BANKS``}. Successive rows of one register fall in successive
+banks, and so do successive registers of one row, so a two-source instruction
+usually reads two different banks. Every bank is a single-port RAM with a
+one-cycle read. With the shipped sizes there are 64 banks of 1024 x 32 bits.
+
+Each bank does one access per cycle. A read that has waited ``READ_WAIT_MAX``
+cycles goes first, then a write, then the oldest read. The write priority keeps
+the writeback ports draining, and the wait bound keeps a read from starving
+behind a stream of writes. In variant R every lane of a sub-warp reads the same
+bank, so one arbiter per bank serves all lanes.
+
+Hazards
+-------
+
+A pending-write count per warp and register is set to *k* at issue and counts
+down once per record. An instruction issues only when its sources and
+destination have no pending write and its destination is not an unread source
+of an earlier instruction of the same warp still in the former or a collector.
+These three checks make every bank read see exactly the writes that precede it
+in program order, whatever order the bank arbiter chooses.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - clock
+     - 2.5 ns at the slow corner, about two 32-bit adds of logic per stage
+   * - issue
+     - one instruction per cycle, one sub-warp per cycle from the former
+   * - collector occupancy
+     - two cycles without conflicts with same-cycle reuse, plus one per lost arbitration
+   * - unit credit loop
+     - about *k* + 8 + *L* cycles for unit latency *L*, covered by 32 credits up to *L* = 20
+   * - bank traffic at one sub-warp per cycle
+     - two reads and one write on four banks per lane
