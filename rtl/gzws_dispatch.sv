@@ -1,31 +1,31 @@
 module gzws_dispatch
   import gzws_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic      [NUM_COLLECTORS-1:0]                operand_dispatch_busy,
-    input  logic      [NUM_COLLECTORS-1:0]                operand_dispatch_complete,
-    input  unit_e     [NUM_COLLECTORS-1:0]                operand_dispatch_unit,
-    input  dispatch_t [NUM_COLLECTORS-1:0]                operand_dispatch_subwarp,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic      [NUM_COLLECTORS-1:0]                     operand_dispatch_busy,
+    input  logic      [NUM_COLLECTORS-1:0]                     operand_dispatch_complete,
+    input  unit_e     [NUM_COLLECTORS-1:0]                     operand_dispatch_unit,
+    input  dispatch_t [NUM_COLLECTORS-1:0]                     operand_dispatch_subwarp,
     input  logic      [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] operand_dispatch_older,
-    output logic      [NUM_COLLECTORS-1:0]                dispatch_operand_take,
-    output logic      [NUM_EXEC_UNITS-1:0]                dispatch_valid,
-    input  logic      [NUM_EXEC_UNITS-1:0]                dispatch_ready,
-    output dispatch_t [NUM_EXEC_UNITS-1:0]                dispatch_subwarp
+    output logic      [NUM_COLLECTORS-1:0]                     dispatch_operand_take,
+    output logic      [NUM_EXEC_UNITS-1:0]                     dispatch_valid,
+    input  logic      [NUM_EXEC_UNITS-1:0]                     dispatch_ready,
+    output dispatch_t [NUM_EXEC_UNITS-1:0]                     dispatch_subwarp
 );
 
   localparam int DISPATCH_QUEUE_DEPTH = 2;
   localparam int DISPATCH_COUNT_W = $clog2(DISPATCH_QUEUE_DEPTH + 1);
 
-  logic      [NUM_COLLECTORS-1:0]                      lsu_busy;
-  logic      [NUM_COLLECTORS-1:0]                      lsu_blocked;
+  logic      [NUM_COLLECTORS-1:0]                     lsu_busy;
+  logic      [NUM_COLLECTORS-1:0]                     lsu_blocked;
   logic      [NUM_EXEC_UNITS-1:0][NUM_COLLECTORS-1:0] candidate;
   logic      [NUM_EXEC_UNITS-1:0][NUM_COLLECTORS-1:0] oldest;
-  logic      [NUM_EXEC_UNITS-1:0]                      queue_push;
-  dispatch_t [NUM_EXEC_UNITS-1:0]                      queue_push_data;
-  logic      [NUM_EXEC_UNITS-1:0]                      queue_pop;
-  logic      [NUM_EXEC_UNITS-1:0]                      queue_empty;
-  logic      [NUM_EXEC_UNITS-1:0]                      queue_full;
+  logic      [NUM_EXEC_UNITS-1:0]                     queue_push;
+  dispatch_t [NUM_EXEC_UNITS-1:0]                     queue_push_data;
+  logic      [NUM_EXEC_UNITS-1:0]                     queue_pop;
+  logic      [NUM_EXEC_UNITS-1:0]                     queue_empty;
+  logic      [NUM_EXEC_UNITS-1:0]                     queue_full;
 
   // lsu program order within a warp
   // a younger lsu collector of a warp waits for every older one of that warp, complete or not

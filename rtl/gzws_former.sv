@@ -1,16 +1,16 @@
 module gzws_former
   import gzws_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              sched_issue_valid_s1,
-    input  issue_t                            sched_issue_s1,
-    output logic                              former_sched_queue_pop,
-    output logic                              former_operand_alloc_valid_c0,
-    output subwarp_t                          former_operand_alloc_c0,
-    input  logic                              operand_former_ready_c0,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            sched_issue_valid_s1,
+    input  issue_t                          sched_issue_s1,
+    output logic                            former_sched_queue_pop,
+    output logic                            former_operand_alloc_valid_c0,
+    output subwarp_t                        former_operand_alloc_c0,
+    input  logic                            operand_former_ready_c0,
     output source_read_t [FORMER_READS-1:0] former_scoreboard_reads,
-    output logic                              former_csr_subwarp
+    output logic                            former_csr_subwarp
 );
 
   localparam int QUEUE_INDEX_W = $clog2(FORMER_QUEUE_DEPTH);
@@ -34,37 +34,41 @@ module gzws_former
   } queue_entry_t;
 
   // queue
-  queue_entry_t                          queue_entries_q   [FORMER_QUEUE_DEPTH];
+  queue_entry_t                           queue_entries_q      [FORMER_QUEUE_DEPTH];
   logic          [FORMER_QUEUE_DEPTH-1:0] queue_valid_q;
-  logic          [   QUEUE_INDEX_W-1:0] queue_write_index_q;
-  logic          [   QUEUE_INDEX_W-1:0] queue_read_index_q;
-  queue_entry_t                          queue_write_entry;
-  queue_entry_t                          queue_head;
-  logic                                  queue_push;
-  logic                                  queue_pop;
-  logic                                  queue_empty;
+  logic          [FORMER_QUEUE_DEPTH-1:0] queue_valid_next;
+  logic          [FORMER_QUEUE_DEPTH-1:0] queue_write_select;
+  logic          [FORMER_QUEUE_DEPTH-1:0] queue_read_select;
+  logic          [     QUEUE_INDEX_W-1:0] queue_write_index_q;
+  logic          [     QUEUE_INDEX_W-1:0] queue_read_index_q;
+  queue_entry_t                           queue_write_entry;
+  queue_entry_t                           queue_head;
+  logic                                   queue_push;
+  logic                                   queue_pop;
+  logic                                   queue_empty;
 
   // working register
-  former_instr_t                         work_instr_q;
-  mask_t                                 work_remaining_q;
-  logic                                  work_active;
-  logic                                  work_advance;
-  logic                                  work_last;
-  mask_t                                 work_taken;
-  mask_t                                 work_next_remaining;
-  lanes_t                                subwarp_lane_valid;
-  lane_rows_t                            subwarp_lane_row;
+  former_instr_t                          work_instr_q;
+  mask_t                                  work_remaining_q;
+  logic                                   work_active;
+  logic                                   work_advance;
+  logic                                   work_last;
+  mask_t                                  work_taken;
+  mask_t                                  work_remaining_after;
+  mask_t                                  work_remaining_next;
+  lanes_t                                 subwarp_lane_valid;
+  lane_rows_t                             subwarp_lane_row;
 
   // output register
-  logic                                  output_valid_q;
-  subwarp_t                              output_subwarp_q;
-  subwarp_t                              output_subwarp_next;
-  logic                                  output_free;
-  logic                                  output_transfer;
-  logic                                  queue_pop_q;
-  logic                                  subwarp_pulse_q;
+  logic                                   output_valid_q;
+  subwarp_t                               output_subwarp_q;
+  subwarp_t                               output_subwarp_next;
+  logic                                   output_free;
+  logic                                   output_transfer;
+  logic                                   queue_pop_q;
+  logic                                   subwarp_pulse_q;
 
-  logic                                  unused_issue_fields;
+  logic                                   unused_issue_fields;
 
   assign unused_issue_fields = ^{
       sched_issue_s1.instr.target,
@@ -98,6 +102,10 @@ module gzws_former
     end
   end
 
+  assign queue_write_select = queue_push ? FORMER_QUEUE_DEPTH'(1) << queue_write_index_q : '0;
+  assign queue_read_select  = queue_pop ? FORMER_QUEUE_DEPTH'(1) << queue_read_index_q : '0;
+  assign queue_valid_next   = (queue_valid_q & ~queue_read_select) | queue_write_select;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid_q       <= '0;
@@ -105,13 +113,7 @@ module gzws_former
       queue_read_index_q  <= '0;
     end else begin
       if (queue_push || queue_pop) begin
-        for (int entry = 0; entry < FORMER_QUEUE_DEPTH; entry++) begin
-          if (queue_push && queue_write_index_q == QUEUE_INDEX_W'(entry)) begin
-            queue_valid_q[entry] <= 1'b1;
-          end else if (queue_pop && queue_read_index_q == QUEUE_INDEX_W'(entry)) begin
-            queue_valid_q[entry] <= 1'b0;
-          end
-        end
+        queue_valid_q <= queue_valid_next;
       end
       if (queue_push) begin
         queue_write_index_q <= (queue_write_index_q == QUEUE_INDEX_W'(FORMER_QUEUE_DEPTH - 1)) ?
@@ -170,7 +172,7 @@ module gzws_former
       work_taken = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         subwarp_lane_valid[lane] = |column[lane];
-        subwarp_lane_row[lane] = '0;
+        subwarp_lane_row[lane]   = '0;
         for (int row = 0; row < ROWS; row++) begin
           if (column_first[lane][row]) begin
             subwarp_lane_row[lane] = row_t'(row);
@@ -182,8 +184,9 @@ module gzws_former
   end
 
   assign work_active = work_remaining_q != '0;
-  assign work_next_remaining = work_remaining_q & ~work_taken;
-  assign work_last = work_next_remaining == '0;
+  assign work_remaining_after = work_remaining_q & ~work_taken;
+  assign work_last = work_remaining_after == '0;
+  assign work_remaining_next = queue_pop ? queue_head.mask : work_remaining_after;
 
   // working register
   assign output_free = !output_valid_q || operand_former_ready_c0;
@@ -200,10 +203,8 @@ module gzws_former
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_remaining_q <= '0;
-    end else if (queue_pop) begin
-      work_remaining_q <= queue_head.mask;
-    end else if (work_advance) begin
-      work_remaining_q <= work_next_remaining;
+    end else if (queue_pop || work_advance) begin
+      work_remaining_q <= work_remaining_next;
     end
   end
 
