@@ -580,7 +580,12 @@ Other control instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * JMP redirects the stream to ``target`` without a push.
-* EXIT adds the active mask to the exited set and pops as above. When the base
+* EXIT adds the active mask to the exited set and pops as above. There is no
+  rpc to compare with after an EXIT, so the stream is redirected to the new
+  top's pc unless the instruction after the EXIT is already at the head of the
+  warp's buffer with that pc. Such a redirect may therefore name the pc the
+  stream would have reached anyway. It changes fetch timing only, never the
+  issue trace. When the base
   entry's mask is empty after the exited set is removed, the warp has finished.
   It stops fetching (STOP), completes once every record of its dispatched
   sub-warps has returned, and presents ``done`` with ``trapped`` clear. Its slot
@@ -588,7 +593,8 @@ Other control instructions
 * BAR makes the warp wait at its workgroup's barrier. The warp counts as
   arrived once every record of its dispatched sub-warps has returned. The
   barrier opens when the number of arrived warps plus the number of completed
-  warps of the workgroup equals the workgroup size. Every waiting warp then
+  warps of the workgroup equals the workgroup size. A warp that exits or traps
+  counts as completed once its records have returned. Every waiting warp then
   continues at pc + 1 and the arrived count is cleared.
 * NOP does nothing.
 
@@ -680,6 +686,8 @@ Where requests meet
      - each is taken when its banks are free; the order is free
    * - launch header and free slots
      - the header waits until its workgroup fits
+   * - traps of two warps in one cycle
+     - one is recorded, the other sets the overflow bit, and which one is free
    * - trap and clear of the trap record in one cycle
      - the clear applies first, then the new trap is recorded
 
@@ -699,7 +707,8 @@ Performance
 
 The figures below are measured at the ports of the shipped builds. An issue is
 a sub-warp written into an operand collector (counted by the ``SUBWARPS``
-register).
+register). A rate is the number of issues divided by the cycles from the first
+to the last dispatch of the stream.
 
 .. list-table::
    :header-rows: 1
