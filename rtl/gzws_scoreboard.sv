@@ -1,21 +1,26 @@
 module gzws_scoreboard
   import gzws_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic         [     NUM_WARPS-1:0]   ibuf_head_valid,
-    input  instr_t       [     NUM_WARPS-1:0]   ibuf_head_instr,
-    input  logic                                sched_issue_valid_s1,
-    input  issue_t                              sched_issue_s1,
-    input  source_read_t [  FORMER_READS-1:0]   former_scoreboard_reads,
-    input  source_read_t [ OPERAND_READS-1:0]   operand_scoreboard_reads,
-    input  logic         [NUM_EXEC_UNITS-1:0]   writeback_scoreboard_release_valid,
-    input  release_t     [NUM_EXEC_UNITS-1:0]   writeback_scoreboard_release,
-    input  logic                                launch_warp_start_valid,
-    input  warp_start_t                         launch_warp_start,
-    output logic         [     NUM_WARPS-1:0]   scoreboard_sched_pass,
-    output logic         [     NUM_WARPS-1:0]   scoreboard_sched_long_wait,
-    output logic         [     NUM_WARPS-1:0]   scoreboard_warp_drained
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic         [     NUM_WARPS-1:0] ibuf_head_valid,
+    input  instr_t       [     NUM_WARPS-1:0] ibuf_head_instr,
+    input  logic                              sched_issue_valid_s1,
+    // only the warp, unit, destination and count fields of the issue record are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  issue_t                            sched_issue_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  source_read_t [  FORMER_READS-1:0] former_scoreboard_reads,
+    input  source_read_t [ OPERAND_READS-1:0] operand_scoreboard_reads,
+    input  logic         [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
+    input  release_t     [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
+    input  logic                              launch_warp_start_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  warp_start_t                       launch_warp_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [     NUM_WARPS-1:0] scoreboard_sched_pass,
+    output logic         [     NUM_WARPS-1:0] scoreboard_sched_long_wait,
+    output logic         [     NUM_WARPS-1:0] scoreboard_warp_drained
 );
 
   localparam int UNREAD_READS = FORMER_READS + OPERAND_READS;
@@ -23,27 +28,28 @@ module gzws_scoreboard
 
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
-  count_t       [NUM_WARPS-1:0][NUM_REGS-1:0] count_q;
-  count_t       [NUM_WARPS-1:0][NUM_REGS-1:0] count_d;
-  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] count_enable;
-  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] long_q;
-  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] long_d;
-  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] pending;
-  logic         [NUM_WARPS-1:0][NUM_REGS-1:0] release_hit;
-  outstanding_t [NUM_WARPS-1:0]               outstanding_q;
-  outstanding_t [NUM_WARPS-1:0]               outstanding_d;
-  logic         [NUM_WARPS-1:0]               outstanding_enable;
+  // per-register state is kept as arrays of per-warp rows
+  count_t                          count_q            [NUM_WARPS] [NUM_REGS];
+  count_t                          count_d            [NUM_WARPS] [NUM_REGS];
+  logic         [    NUM_REGS-1:0] count_enable       [NUM_WARPS];
+  logic         [    NUM_REGS-1:0] long_q             [NUM_WARPS];
+  logic         [    NUM_REGS-1:0] long_d             [NUM_WARPS];
+  logic         [    NUM_REGS-1:0] pending            [NUM_WARPS];
+  logic         [    NUM_REGS-1:0] release_hit        [NUM_WARPS];
+  outstanding_t [   NUM_WARPS-1:0] outstanding_q;
+  outstanding_t [   NUM_WARPS-1:0] outstanding_d;
+  logic         [   NUM_WARPS-1:0] outstanding_enable;
 
-  logic                                       issue_exec_s1;
-  logic                                       issue_write_s1;
-  logic                                       issue_long_s1;
-  logic         [NUM_WARPS-1:0]               launch_clear;
-  source_read_t [ UNREAD_READS-1:0]           unread_reads;
+  logic                            issue_exec_s1;
+  logic                            issue_write_s1;
+  logic                            issue_long_s1;
+  logic         [   NUM_WARPS-1:0] launch_clear;
+  source_read_t [UNREAD_READS-1:0] unread_reads;
 
   // issue and launch decode
-  assign issue_exec_s1 = sched_issue_valid_s1 && is_exec_unit(sched_issue_s1.instr.unit);
+  assign issue_exec_s1  = sched_issue_valid_s1 && is_exec_unit(sched_issue_s1.instr.unit);
   assign issue_write_s1 = issue_exec_s1 && sched_issue_s1.instr.dst_valid;
-  assign issue_long_s1 = sched_issue_s1.instr.unit == UNIT_LSU;
+  assign issue_long_s1  = sched_issue_s1.instr.unit == UNIT_LSU;
 
   always_comb begin
     launch_clear = '0;
@@ -54,7 +60,9 @@ module gzws_scoreboard
 
   // release decode
   always_comb begin
-    release_hit = '0;
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      release_hit[warp] = '0;
+    end
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
       if (writeback_scoreboard_release_valid[unit] && writeback_scoreboard_release[unit].write) begin
         release_hit[writeback_scoreboard_release[unit].warp][writeback_scoreboard_release[unit].register_index] = 1'b1;
@@ -70,26 +78,33 @@ module gzws_scoreboard
         count_d[warp][register_index] = count_q[warp][register_index] - 1'b1;
         long_d[warp][register_index] = long_q[warp][register_index] &&
             count_q[warp][register_index] != count_t'(1);
-        count_enable[warp][register_index] = release_hit[warp][register_index];
-        if (issue_write_s1 && sched_issue_s1.warp == warp_t'(warp) &&
-            sched_issue_s1.instr.dst_reg == reg_t'(register_index)) begin
-          count_d[warp][register_index] = sched_issue_s1.count;
-          long_d[warp][register_index] = issue_long_s1;
-          count_enable[warp][register_index] = 1'b1;
-        end
-        if (launch_clear[warp]) begin
-          count_d[warp][register_index] = '0;
-          long_d[warp][register_index] = 1'b0;
-          count_enable[warp][register_index] = 1'b1;
-        end
       end
+      count_enable[warp] = release_hit[warp];
+    end
+
+    if (issue_write_s1) begin
+      count_d[sched_issue_s1.warp][sched_issue_s1.instr.dst_reg] = sched_issue_s1.count;
+      long_d[sched_issue_s1.warp][sched_issue_s1.instr.dst_reg] = issue_long_s1;
+      count_enable[sched_issue_s1.warp][sched_issue_s1.instr.dst_reg] = 1'b1;
+    end
+
+    if (launch_warp_start_valid) begin
+      for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
+        count_d[launch_warp_start.warp][register_index] = '0;
+      end
+      long_d[launch_warp_start.warp] = '0;
+      count_enable[launch_warp_start.warp] = '1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q <= '0;
-      long_q  <= '0;
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
+          count_q[warp][register_index] <= '0;
+        end
+        long_q[warp] <= '0;
+      end
     end else begin
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
         for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
@@ -147,7 +162,9 @@ module gzws_scoreboard
 
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
       instr_t head;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic   blocked;
       logic   long_blocked;
       logic   unread;

@@ -1,0 +1,119 @@
+module gzws_scheduler_checker
+  import gzws_pkg::*;
+#(
+    parameter int CREDIT_W = 8,
+    parameter int QUEUE_COUNT_W = 3
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic   [     NUM_WARPS-1:0]               ibuf_head_valid,
+    input logic   [     NUM_WARPS-1:0]               eligible_q,
+    input logic   [NUM_EXEC_UNITS-1:0]               writeback_sched_credit_return,
+    input logic                                      former_sched_queue_pop,
+    input logic   [     NUM_WARPS-1:0]               pick_onehot,
+    input logic                                      pick_valid,
+    input warp_t                                     pick_warp,
+    input logic                                      pick_exec,
+    input logic   [   EXEC_UNIT_W-1:0]               pick_unit,
+    input count_t                                    pick_count,
+    input logic   [NUM_EXEC_UNITS-1:0][CREDIT_W-1:0] credits_q,
+    input logic   [ QUEUE_COUNT_W-1:0]               queue_count_q,
+    input logic   [NUM_EXEC_UNITS-1:0]               reserve_valid_q,
+    input warp_t  [NUM_EXEC_UNITS-1:0]               reserve_warp_q,
+    input logic                                      sched_ibuf_pop_valid_s0,
+    input warp_t                                     sched_ibuf_pop_warp_s0,
+    input logic                                      sched_issue_valid_s1,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input issue_t                                    sched_issue_s1
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // assertions are disabled by the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+
+  // one pick per cycle, of an eligible warp
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick_onehot
+  ) && pick_valid == (pick_onehot != '0));
+
+  a_pick_index :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_onehot[pick_warp]);
+
+  a_pick_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid |-> eligible_q[pick_warp] && ibuf_head_valid[pick_warp]);
+
+  a_pop_matches_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ibuf_pop_valid_s0 == pick_valid && (!pick_valid || sched_ibuf_pop_warp_s0 == pick_warp));
+
+  // a warp is not picked in the two cycles after its pick
+  a_two_cycle_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid |=> !(pick_valid && pick_warp == $past(
+      pick_warp
+  )));
+
+  a_two_cycle_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid |=> ##1 !(pick_valid && pick_warp == $past(
+      pick_warp, 2
+  )));
+
+  // the issue register follows the pick
+  a_issue_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid |=> sched_issue_valid_s1 && sched_issue_s1.warp == $past(
+      pick_warp
+  ));
+
+  a_issue_only_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_valid |=> !sched_issue_valid_s1);
+
+  // unit credits stay within their limits
+  for (genvar unit = 0; unit < NUM_EXEC_UNITS; unit++) begin : g_unit
+    a_credit_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) credits_q[unit] <= CREDIT_W'(unit_credits(
+        unit
+    )));
+
+    a_credit_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_exec && pick_unit == EXEC_UNIT_W'(unit) |-> credits_q[unit] >= CREDIT_W'(pick_count));
+
+    a_credit_return :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_sched_credit_return[unit] && !(pick_exec && pick_unit == EXEC_UNIT_W'(unit)) |->
+        credits_q[unit] < CREDIT_W'(unit_credits(
+        unit
+    )));
+
+    // a reserved unit serves only its waiter
+    a_reserved_unit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_exec && pick_unit == EXEC_UNIT_W'(unit) && reserve_valid_q[unit] |->
+        pick_warp == reserve_warp_q[unit]);
+  end
+
+  // former queue occupancy
+  a_queue_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_count_q <= QUEUE_COUNT_W'(FORMER_QUEUE_DEPTH));
+
+  a_queue_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_exec |-> queue_count_q != QUEUE_COUNT_W'(FORMER_QUEUE_DEPTH));
+
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    former_sched_queue_pop |-> queue_count_q != '0);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind gzws_scheduler gzws_scheduler_checker #(
+    .CREDIT_W     (CREDIT_W),
+    .QUEUE_COUNT_W(QUEUE_COUNT_W)
+) u_scheduler_checker (.*);

@@ -1,0 +1,426 @@
+module gzws_scheduler
+  import gzws_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic        [     NUM_WARPS-1:0] ibuf_head_valid,
+    input  instr_t      [     NUM_WARPS-1:0] ibuf_head_instr,
+    input  logic        [     NUM_WARPS-1:0] reconv_sched_ready,
+    input  mask_t       [     NUM_WARPS-1:0] reconv_sched_mask,
+    input  count_t      [     NUM_WARPS-1:0] reconv_sched_count,
+    // the wait flags steer fetch groups and are left open without them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [     NUM_WARPS-1:0] reconv_sched_barrier_wait,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [     NUM_WARPS-1:0] reconv_warp_live,
+    input  logic        [     NUM_WARPS-1:0] scoreboard_sched_pass,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [     NUM_WARPS-1:0] scoreboard_sched_long_wait,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NUM_EXEC_UNITS-1:0] writeback_sched_credit_return,
+    input  logic                             former_sched_queue_pop,
+    input  logic                             launch_warp_start_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  warp_start_t                      launch_warp_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                             sched_ibuf_pop_valid_s0,
+    output warp_t                            sched_ibuf_pop_warp_s0,
+    output logic                             sched_issue_valid_s1,
+    output issue_t                           sched_issue_s1,
+    output logic                             sched_csr_idle
+);
+
+  function automatic int largest_unit_credits();
+    int largest;
+    largest = 0;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (unit_credits(unit) > largest) begin
+        largest = unit_credits(unit);
+      end
+    end
+    return largest;
+  endfunction
+
+  localparam int CREDIT_W = $clog2(largest_unit_credits() + 1);
+  localparam int K_VALUES = 1 << COUNT_W;
+  localparam int QUEUE_COUNT_W = $clog2(FORMER_QUEUE_DEPTH + 1);
+  localparam int CREDIT_WAIT_W = $clog2(CREDIT_WAIT_LIMIT + 1);
+
+  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [EXEC_UNIT_W-1:0] exec_unit_t;
+
+  // a full warp must fit in the credits of every unit
+  for (genvar unit = 0; unit < NUM_EXEC_UNITS; unit++) begin : g_credit_limit
+    if (unit_credits(unit) < ROWS) begin : g_error
+      $error("credit limit of unit %0d is below ROWS", unit);
+    end
+  end
+
+  logic       [     NUM_WARPS-1:0]                    eligible_q;
+  logic       [     NUM_WARPS-1:0]                    eligible_d;
+  logic       [     NUM_WARPS-1:0]                    picked_q;
+  logic       [     NUM_WARPS-1:0]                    launch_clear;
+
+  logic       [     NUM_WARPS-1:0]                    head_exec;
+  exec_unit_t [     NUM_WARPS-1:0]                    head_unit;
+  logic       [     NUM_WARPS-1:0]                    credit_ok;
+  logic       [     NUM_WARPS-1:0]                    resource_ok;
+  logic       [     NUM_WARPS-1:0]                    pick_request;
+  logic       [     NUM_WARPS-1:0]                    arbiter_request;
+  logic       [     NUM_WARPS-1:0]                    pick_onehot;
+  logic                                               pick_valid;
+  warp_t                                              pick_warp;
+  logic                                               pick_exec;
+  exec_unit_t                                         pick_unit;
+  count_t                                             pick_count;
+
+  credit_t    [NUM_EXEC_UNITS-1:0]                    credits_q;
+  logic       [NUM_EXEC_UNITS-1:0][     K_VALUES-1:0] credit_at_least;
+  logic       [ QUEUE_COUNT_W-1:0]                    queue_count_q;
+  logic                                               queue_free;
+
+  logic       [     NUM_WARPS-1:0][CREDIT_WAIT_W-1:0] credit_wait_q;
+  logic       [     NUM_WARPS-1:0]                    credit_short;
+  logic       [     NUM_WARPS-1:0]                    starving_q;
+  logic       [     NUM_WARPS-1:0]                    starving_d;
+  logic       [     NUM_WARPS-1:0][    NUM_WARPS-1:0] starving_older_q;
+  logic       [NUM_EXEC_UNITS-1:0]                    reserve_valid_q;
+  warp_t      [NUM_EXEC_UNITS-1:0]                    reserve_warp_q;
+  logic       [NUM_EXEC_UNITS-1:0]                    reserve_valid_d;
+  warp_t      [NUM_EXEC_UNITS-1:0]                    reserve_warp_d;
+  logic       [NUM_EXEC_UNITS-1:0][    NUM_WARPS-1:0] unit_allow_q;
+  logic       [NUM_EXEC_UNITS-1:0][    NUM_WARPS-1:0] unit_allow_d;
+
+  logic       [     NUM_WARPS-1:0]                    active_members;
+
+  always_comb begin
+    launch_clear = '0;
+    if (launch_warp_start_valid) begin
+      launch_clear[launch_warp_start.warp] = 1'b1;
+    end
+  end
+
+  // registered eligibility, two-cycle rule
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      eligible_d[warp] = ibuf_head_valid[warp] && reconv_sched_ready[warp] &&
+          reconv_warp_live[warp] && scoreboard_sched_pass[warp] && !pick_onehot[warp] &&
+          !picked_q[warp] && !launch_clear[warp];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_q <= '0;
+      picked_q   <= '0;
+    end else begin
+      eligible_q <= eligible_d;
+      picked_q   <= pick_onehot & ~launch_clear;
+    end
+  end
+
+  // live resource check
+  always_comb begin
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      for (int count = 0; count < K_VALUES; count++) begin
+        credit_at_least[unit][count] = credits_q[unit] >= credit_t'(count);
+      end
+    end
+  end
+
+  assign queue_free = queue_count_q != QUEUE_COUNT_W'(FORMER_QUEUE_DEPTH);
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      head_exec[warp] = is_exec_unit(ibuf_head_instr[warp].unit);
+      head_unit[warp] = exec_unit_t'(ibuf_head_instr[warp].unit);
+      credit_ok[warp] = credit_at_least[head_unit[warp]][reconv_sched_count[warp]];
+      resource_ok[warp] = !head_exec[warp] ||
+          (credit_ok[warp] && queue_free && unit_allow_q[head_unit[warp]][warp]);
+      pick_request[warp] = eligible_q[warp] && ibuf_head_valid[warp] && resource_ok[warp];
+    end
+  end
+
+  // the active fetch group has priority, other groups fill its idle slots
+  assign arbiter_request = ((pick_request & active_members) != '0) ?
+      (pick_request & active_members) : pick_request;
+
+  gzws_rr_arbiter #(
+      .NUM_REQUESTS(NUM_WARPS)
+  ) u_pick_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (arbiter_request),
+      .advance    (1'b1),
+      .grant      (pick_onehot),
+      .grant_valid(pick_valid),
+      .grant_index(pick_warp)
+  );
+
+  assign pick_exec = pick_valid && head_exec[pick_warp];
+  assign pick_unit = head_unit[pick_warp];
+  assign pick_count = reconv_sched_count[pick_warp];
+
+  assign sched_ibuf_pop_valid_s0 = pick_valid;
+  assign sched_ibuf_pop_warp_s0 = pick_warp;
+
+  // issue register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_issue_valid_s1 <= 1'b0;
+      sched_csr_idle       <= 1'b0;
+    end else begin
+      sched_issue_valid_s1 <= pick_valid;
+      sched_csr_idle       <= !pick_valid && reconv_warp_live != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      sched_issue_s1.warp  <= pick_warp;
+      sched_issue_s1.instr <= ibuf_head_instr[pick_warp];
+      sched_issue_s1.mask  <= reconv_sched_mask[pick_warp];
+      sched_issue_s1.count <= pick_count;
+    end
+  end
+
+  // unit credits, charged at the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        credits_q[unit] <= credit_t'(unit_credits(unit));
+      end
+    end else begin
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        logic charge;
+        charge = pick_exec && pick_unit == exec_unit_t'(unit);
+        if (charge || writeback_sched_credit_return[unit]) begin
+          credits_q[unit] <= credits_q[unit] - (charge ? credit_t'(pick_count) : '0) +
+              credit_t'(writeback_sched_credit_return[unit]);
+        end
+      end
+    end
+  end
+
+  // former queue entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+    end else if (pick_exec != former_sched_queue_pop) begin
+      queue_count_q <= pick_exec ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
+    end
+  end
+
+  // credit starvation: a warp refused for credits long enough reserves its unit
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      credit_short[warp] = eligible_q[warp] && ibuf_head_valid[warp] && head_exec[warp] &&
+          !credit_ok[warp];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_wait_q <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (pick_onehot[warp] || launch_clear[warp]) begin
+          credit_wait_q[warp] <= '0;
+        end else if (credit_short[warp] && !starving_q[warp]) begin
+          credit_wait_q[warp] <= credit_wait_q[warp] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      starving_d[warp] = !pick_onehot[warp] && !launch_clear[warp] &&
+          (starving_q[warp] || (credit_short[warp] &&
+          credit_wait_q[warp] == CREDIT_WAIT_W'(CREDIT_WAIT_LIMIT - 1)));
+    end
+  end
+
+  // age order among starving warps, ties go to the lower index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starving_q <= '0;
+      starving_older_q <= '0;
+    end else begin
+      starving_q <= starving_d;
+      for (int older = 0; older < NUM_WARPS; older++) begin
+        for (int younger = 0; younger < NUM_WARPS; younger++) begin
+          if (starving_d[younger] && !starving_q[younger]) begin
+            starving_older_q[older][younger] <= older != younger &&
+                (starving_q[older] || (starving_d[older] && older < younger));
+          end else if (starving_d[older] && !starving_q[older]) begin
+            starving_older_q[older][younger] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      logic [NUM_WARPS-1:0] candidates;
+      logic                 found;
+      logic                 release_reservation;
+
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        candidates[warp] = starving_q[warp] && head_exec[warp] &&
+            head_unit[warp] == exec_unit_t'(unit);
+      end
+
+      release_reservation = pick_onehot[reserve_warp_q[unit]] ||
+          !starving_q[reserve_warp_q[unit]] ||
+          !reconv_warp_live[reserve_warp_q[unit]];
+      reserve_valid_d[unit] = reserve_valid_q[unit] && !release_reservation;
+      reserve_warp_d[unit] = reserve_warp_q[unit];
+
+      found = 1'b0;
+      if (!reserve_valid_q[unit]) begin
+        for (int warp = 0; warp < NUM_WARPS; warp++) begin
+          if (!found && candidates[warp] && (candidates & starving_older_column(
+                  warp_t'(warp)
+              )) == '0) begin
+            found = 1'b1;
+            reserve_valid_d[unit] = 1'b1;
+            reserve_warp_d[unit] = warp_t'(warp);
+          end
+        end
+      end
+
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        unit_allow_d[unit][warp] = !reserve_valid_d[unit] || reserve_warp_d[unit] == warp_t'(warp);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q <= '0;
+      reserve_warp_q  <= '0;
+      unit_allow_q    <= '1;
+    end else begin
+      reserve_valid_q <= reserve_valid_d;
+      reserve_warp_q  <= reserve_warp_d;
+      unit_allow_q    <= unit_allow_d;
+    end
+  end
+
+  function automatic logic [NUM_WARPS-1:0] starving_older_column(warp_t warp);
+    logic [NUM_WARPS-1:0] column;
+    for (int older = 0; older < NUM_WARPS; older++) begin
+      column[older] = starving_older_q[older][warp];
+    end
+    return column;
+  endfunction
+
+  function automatic logic [GROUPS-1:0][NUM_WARPS-1:0] group_members();
+    logic [GROUPS-1:0][NUM_WARPS-1:0] members;
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        members[group][warp] = warp / GROUP_SIZE == group;
+      end
+    end
+    return members;
+  endfunction
+
+  // fetch groups
+  if (GROUPS > 1) begin : g_groups
+    localparam int GROUP_W = $clog2(GROUPS);
+    localparam int GROUP_WAIT_W = $clog2(GROUP_WAIT_LIMIT + 1);
+
+    typedef logic [GROUP_W-1:0] group_t;
+
+    localparam logic [GROUPS-1:0][NUM_WARPS-1:0] GROUP_MEMBERS = group_members();
+
+    group_t                                   active_group_q;
+    group_t                                   active_group_d;
+    logic   [NUM_WARPS-1:0]                   active_members_q;
+    logic   [NUM_WARPS-1:0][GROUP_WAIT_W-1:0] group_wait_q;
+    logic   [NUM_WARPS-1:0]                   overdue;
+    logic   [   GROUPS-1:0]                   group_live;
+    logic   [   GROUPS-1:0]                   group_overdue;
+    logic                                     group_stalled;
+
+    assign active_members = active_members_q;
+
+    // a group is stalled when no live member can make progress soon
+    assign group_stalled = (active_members_q & reconv_warp_live &
+        ~scoreboard_sched_long_wait & ~reconv_sched_barrier_wait) == '0;
+
+    always_comb begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        overdue[warp] = group_wait_q[warp] == GROUP_WAIT_W'(GROUP_WAIT_LIMIT);
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        group_live[group] = (GROUP_MEMBERS[group] & reconv_warp_live) != '0;
+        group_overdue[group] = (GROUP_MEMBERS[group] & overdue) != '0;
+      end
+    end
+
+    // an overdue warp outside pulls the group round-robin, unless one inside is still waiting
+    always_comb begin
+      logic found;
+      int   candidate;
+      active_group_d = active_group_q;
+      found = 1'b0;
+      candidate = 0;
+
+      if ((overdue & active_members_q) == '0 && group_overdue != '0) begin
+        for (int step = 1; step < GROUPS; step++) begin
+          candidate = int'(active_group_q) + step;
+          if (candidate >= GROUPS) begin
+            candidate = candidate - GROUPS;
+          end
+          if (!found && group_overdue[candidate]) begin
+            found = 1'b1;
+            active_group_d = group_t'(candidate);
+          end
+        end
+      end else if (group_stalled) begin
+        for (int step = 1; step < GROUPS; step++) begin
+          candidate = int'(active_group_q) + step;
+          if (candidate >= GROUPS) begin
+            candidate = candidate - GROUPS;
+          end
+          if (!found && group_live[candidate]) begin
+            found = 1'b1;
+            active_group_d = group_t'(candidate);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_group_q   <= '0;
+        active_members_q <= GROUP_MEMBERS[0];
+      end else if (active_group_d != active_group_q) begin
+        active_group_q   <= active_group_d;
+        active_members_q <= GROUP_MEMBERS[active_group_d];
+      end
+    end
+
+    // wait of eligible warps outside the active group, held while inside
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_wait_q <= '0;
+      end else begin
+        for (int warp = 0; warp < NUM_WARPS; warp++) begin
+          if (pick_onehot[warp] || launch_clear[warp] || !reconv_warp_live[warp]) begin
+            group_wait_q[warp] <= '0;
+          end else if (eligible_q[warp] && ibuf_head_valid[warp] && !active_members_q[warp] &&
+                       !overdue[warp]) begin
+            group_wait_q[warp] <= group_wait_q[warp] + 1'b1;
+          end
+        end
+      end
+    end
+  end else begin : g_no_groups
+    assign active_members = '1;
+  end
+
+endmodule
