@@ -1,0 +1,127 @@
+BUILD ?= r
+BUILDS := r c
+FILE_LIST = rtl/gzws_$(1).f
+JOBS ?= $(shell nproc)
+SIM_JOBS ?= $(JOBS)
+TEST_TIMEOUT ?= 900
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+WAIVERS := rtl/gzws_lint.vlt
+RTL_FILES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
+DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2>/dev/null)
+
+# tests.list holds a name per line, then optional seed (default 1) and build (default r).
+# A name listed more than once is told apart by its seed, and by its build when that is not r.
+UNIT_TESTS := $(sort scoreboard reconv operand \
+	$(notdir $(patsubst %/,%,$(wildcard dv/units/*/))))
+TOP_ENTRIES := $(shell awk '/^[[:space:]]*(\#|$$)/ { next } \
+	NR == FNR { count[$$1]++; next } \
+	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3); \
+	  key = $$1; \
+	  if (count[$$1] > 1) key = key "-" seed (build == "r" ? "" : "-" build); \
+	  print key ":" $$1 ":" seed ":" build }' \
+	dv/tests/tests.list dv/tests/tests.list 2>/dev/null)
+entry_field = $(word $(2),$(subst :, ,$(1)))
+TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
+TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
+RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
+
+.PHONY: all lint elab test test-results synth pnr mutants mutants-ci clean FORCE
+
+all: lint test elab
+
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "verilator lint, build $$build"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(call FILE_LIST,$$build) \
+	    --top-module gzws_top; \
+	  echo "slang, build $$build"; \
+	  $(SLANG) -q -f $(call FILE_LIST,$$build) --top gzws_top -Werror; \
+	done
+	@echo "verilator lint, synthesis RAM wrapper"
+	@set -e; for shape in 1024:32 256:128; do \
+	  $(VERILATOR) --lint-only --quiet -Wall syn/fakeram7_256x32.sv syn/gzws_ram_1rw.sv \
+	    --top-module gzws_ram_1rw -GDEPTH=$${shape%:*} -GWIDTH=$${shape#*:}; \
+	done
+
+# Only memory_collect of the memory passes is run, because memory_dff takes tens
+# of minutes on the flattened design. read_slang ties an undriven bit to x, so
+# every x constant left after proc is turned into an $anyseq cell and counted.
+elab:
+	@mkdir -p build/elab
+	@set -e; for build in $(BUILDS); do \
+	  echo "yosys elaboration, build $$build"; \
+	  $(YOSYS) -q -l build/elab/$$build.log -p " \
+	    read_slang -f $(call FILE_LIST,$$build) --top gzws_top; \
+	    hierarchy -check -top gzws_top; \
+	    proc; \
+	    memory_collect; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert; \
+	    opt_clean; \
+	    setundef -anyseq; \
+	    opt_clean; \
+	    select -assert-none t:\$$anyseq %co w:* %i; \
+	    select -assert-none t:\$$anyseq; \
+	    select -assert-any t:\$$mem_v2" \
+	  || { echo "elab failed for build $$build, see build/elab/$$build.log"; exit 1; }; \
+	done
+
+# testbench binaries, one per unit and one per shipped build
+build/sim/unit-%/built: $(RTL_FILES) $(DV_FILES)
+	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $* $(BUILD)
+
+build/sim/top-%/built: $(RTL_FILES) $(DV_FILES)
+	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
+
+$(foreach unit,$(UNIT_TESTS),$(eval \
+  build/test/$(unit).result: build/sim/unit-$(unit)/built FORCE ; \
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(unit) $(unit) build/sim/unit-$(unit) 1))
+
+$(foreach entry,$(TOP_ENTRIES),$(eval \
+  build/test/$(call entry_field,$(entry),1).result: \
+    build/sim/top-$(call entry_field,$(entry),4)/built FORCE ; \
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call entry_field,$(entry),1) \
+	  $(call entry_field,$(entry),2) build/sim/top-$(call entry_field,$(entry),4) \
+	  $(call entry_field,$(entry),3)))
+
+# an empty list is a failure, not a pass
+build/test/top-level.result: FORCE
+	@mkdir -p $(@D)
+	@echo "dv/tests/tests.list names no top-level test" > build/test/top-level.log
+	@echo missing > $@
+
+test:
+	@rm -rf build/test
+	@$(MAKE) --no-print-directory test-results
+	@scripts/test_summary.sh $(TESTS)
+
+test-results: $(RESULTS)
+
+# synthesis and layout, outside CI
+FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn \
+	GZWS_BUILD=$(BUILD)
+
+synth:
+	$(FLOW_MAKE) synth
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	  RUN_LOG_NAME_STEM=1_3_timing
+
+pnr:
+	$(FLOW_MAKE) finish
+
+# mutants, each applied to its own copy of the tree
+mutants:
+	@scripts/mutants_run.sh
+
+mutants-ci:
+	@scripts/mutants_run.sh --ci
+
+clean:
+	rm -rf build
+
+FORCE:

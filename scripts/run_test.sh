@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# usage: run_test.sh KEY NAME SIM_DIR SEED
+set -uo pipefail
+
+key=$1
+name=$2
+sim_dir=$3
+seed=$4
+log=build/test/$key.log
+result=build/test/$key.result
+mkdir -p build/test
+
+# a binary that did not build fails its test
+if [ "$(cat "$sim_dir/built" 2>/dev/null)" != ok ]; then
+  {
+    echo "build failed, log follows"
+    cat "$sim_dir/build.log" 2>/dev/null
+  } > "$log"
+  echo build-error > "$result"
+  exit 0
+fi
+
+timeout "${TEST_TIMEOUT:-900}" "$sim_dir/sim" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +test="$name" +seed="$seed" > "$log" 2>&1 < /dev/null
+status=$?
+
+if [ "$status" -eq 124 ]; then
+  echo timeout > "$result"
+elif [ "$status" -eq 0 ] && grep -Eq '(^|[^0-9])0 failed|PASS' "$log"; then
+  echo pass > "$result"
+else
+  echo fail > "$result"
+fi

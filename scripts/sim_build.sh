@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# usage: sim_build.sh unit NAME BUILD | top BUILD
+set -uo pipefail
+
+kind=$1
+name=$2
+build=${3:-$2}
+file_list=rtl/gzws_$build.f
+if [ "$kind" = unit ]; then
+  out=build/sim/unit-$name
+  top=tb_gzws_$name
+  tb_files=(dv/units/"$name"/*.sv)
+  design=(rtl/gzws_pkg.sv -y rtl --libext .sv)
+else
+  out=build/sim/top-$build
+  top=tb_gzws_top
+  tb_files=(dv/model/*.sv dv/tb/*.sv)
+  design=()
+fi
+mkdir -p "$out"
+log=$out/build.log
+
+fail() {
+  echo "$1" > "$log"
+  echo failed > "$out/built"
+  exit 0
+}
+
+[ -f "$file_list" ] || fail "missing $file_list"
+tb_path=dv/units/$name/$top.sv
+[ "$kind" = top ] && tb_path=dv/tb/$top.sv
+[ -f "$tb_path" ] || fail "missing testbench $tb_path"
+mapfile -t defines < <(grep '^+define+' "$file_list")
+
+# slang sorts the sources so that every package comes before its users
+slang -q "${defines[@]}" "${design[@]}" "${tb_files[@]}" --top "$top" \
+  --Mall "$out/sources.txt" --depfile-sort --depfile-trim > "$out/order.log" 2>&1
+mapfile -t sources < <(grep -v '^rtl/' "$out/sources.txt" 2> /dev/null)
+[ "${#sources[@]}" -gt 0 ] || sources=("${tb_files[@]}")
+
+# checkers of the units in the build
+if [ "$kind" = unit ]; then
+  mapfile -t units < <(grep '^rtl/' "$out/sources.txt" 2> /dev/null | grep -v '/gzws_pkg.sv$')
+  rtl=(rtl/gzws_pkg.sv "${units[@]}" -y rtl +libext+.sv)
+else
+  mapfile -t units < <(grep '^rtl/.*\.sv$' "$file_list")
+  rtl=(-f "$file_list")
+fi
+checkers=()
+for unit in "${units[@]}"; do
+  checker=dv/checkers/$(basename "$unit" .sv)_checker.sv
+  [ -f "$checker" ] && checkers+=("$checker")
+done
+
+if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
+  --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" \
+  --top-module "$top" --Mdir "$out" -o sim \
+  "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
+  echo ok > "$out/built"
+else
+  echo failed > "$out/built"
+fi

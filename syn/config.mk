@@ -1,0 +1,33 @@
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+GZWS_ROOT := $(abspath $(SYN_DIR)/..)
+GZWS_BUILD ?= r
+GZWS_FILE_LIST := $(GZWS_ROOT)/rtl/gzws_$(GZWS_BUILD).f
+GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_FILE_LIST))
+
+export PLATFORM = asap7
+export DESIGN_NAME = gzws_top
+export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)
+
+# the synthesis RAM wrapper replaces the behavioral model
+export VERILOG_FILES = $(addprefix $(GZWS_ROOT)/,$(filter-out rtl/gzws_ram_1rw.sv,$(filter %.sv,$(GZWS_FILE_LIST_ITEMS)))) \
+	$(SYN_DIR)/gzws_ram_1rw.sv
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GZWS_FILE_LIST_ITEMS)))
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# register banks and stack RAM
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
