@@ -1,0 +1,172 @@
+module gzws_reconv_checker
+  import gzws_pkg::*;
+#(
+    localparam int STATE_W = 4,
+    localparam int TOP_W   = PC_W + WARP_WIDTH + DEPTH_W
+) (
+    // ports follow the bound unit, only some fields of each record are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        sched_issue_valid_s1,
+    input issue_t                                      sched_issue_s1,
+    input logic                                        writeback_reconv_branch_valid,
+    input branch_record_t                              writeback_reconv_branch,
+    input logic           [NUM_WARPS-1:0]              scoreboard_warp_drained,
+    input logic                                        launch_warp_start_valid,
+    input warp_start_t                                 launch_warp_start,
+    input logic           [NUM_WARPS-1:0]              reconv_sched_ready,
+    input logic                                        reconv_ibuf_ctrl_valid,
+    input fetch_ctrl_t                                 reconv_ibuf_ctrl,
+    input logic                                        done_valid,
+    input done_t                                       done,
+    input logic                                        reconv_csr_trap_valid,
+    input trap_t                                       reconv_csr_trap,
+    input logic           [NUM_WARPS-1:0]              reconv_warp_live,
+    input logic           [NUM_WARPS-1:0]              reconv_sched_barrier_wait,
+    input logic           [NUM_WARPS-1:0][STATE_W-1:0] state_q,
+    input logic           [NUM_WARPS-1:0][  TOP_W-1:0] top_q,
+    input count_t         [NUM_WARPS-1:0]              remaining_q,
+    input logic           [NUM_WARPS-1:0]              ram_request,
+    input logic           [NUM_WARPS-1:0]              ram_grant,
+    input logic           [NUM_WARPS-1:0]              ctrl_request,
+    input logic           [NUM_WARPS-1:0]              ctrl_grant,
+    input logic           [NUM_WARPS-1:0]              done_grant,
+    input logic           [NUM_WARPS-1:0]              trap_grant,
+    input logic                                        merge_valid_q,
+    input warp_t                                       merge_warp_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // encodings of the unit's warp states
+  localparam logic [STATE_W-1:0] StateIdle = 4'd0;
+  localparam logic [STATE_W-1:0] StateRun = 4'd1;
+  localparam logic [STATE_W-1:0] StateBranch = 4'd2;
+  localparam logic [STATE_W-1:0] StateFetch = 4'd8;
+  localparam logic [STATE_W-1:0] StateBarrier = 4'd9;
+  localparam logic [STATE_W-1:0] StateStop = 4'd10;
+
+  typedef struct packed {
+    pc_t                rpc;
+    mask_t              active;
+    logic [DEPTH_W-1:0] depth;
+  } top_view_t;
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  top_view_t                 issue_top;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_WARPS-1:0] started_q;
+  logic      [NUM_WARPS-1:0] trap_reported_q;
+
+  // one completion and at most one trap per start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      trap_reported_q <= '0;
+    end else begin
+      if (done_valid) begin
+        started_q[done.warp] <= 1'b0;
+      end
+      if (reconv_csr_trap_valid) begin
+        trap_reported_q[reconv_csr_trap.warp] <= 1'b1;
+      end
+      if (launch_warp_start_valid) begin
+        started_q[launch_warp_start.warp] <= 1'b1;
+        trap_reported_q[launch_warp_start.warp] <= 1'b0;
+      end
+    end
+  end
+
+  done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> started_q[done.warp]);
+
+  trap_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reconv_csr_trap_valid |-> !trap_reported_q[reconv_csr_trap.warp]);
+
+  // shared resources
+  ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      ram_grant
+  ) && (ram_grant & ~ram_request) == '0);
+
+  ctrl_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      ctrl_grant
+  ) && (ctrl_grant & ~ctrl_request) == '0);
+
+  ctrl_from_pending_warp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reconv_ibuf_ctrl_valid |->
+      state_q[reconv_ibuf_ctrl.warp] inside {StateFetch, StateStop});
+
+  done_one_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      done_grant
+  ) && $onehot0(
+      trap_grant
+  ));
+
+  // branch records
+  merge_only_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_reconv_branch_valid |->
+      state_q[writeback_reconv_branch.warp] == StateBranch &&
+      remaining_q[writeback_reconv_branch.warp] != '0);
+
+  merge_stage_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid_q |-> state_q[merge_warp_q] == StateBranch);
+
+  // issue
+  issue_to_running_warp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_issue_valid_s1 |-> state_q[sched_issue_s1.warp] == StateRun);
+
+  assign issue_top = top_view_t'(top_q[sched_issue_s1.warp]);
+
+  issue_mask_is_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_issue_valid_s1 |->
+      sched_issue_s1.mask == issue_top.active);
+
+  branch_has_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_issue_valid_s1 && sched_issue_s1.instr.unit == UNIT_ALU && sched_issue_s1.instr.branch
+      |-> sched_issue_s1.count != '0);
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    top_view_t top;
+
+    assign top = top_view_t'(top_q[w]);
+
+    depth_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[w] != StateIdle |->
+        top.depth >= DEPTH_W'(1) && top.depth <= DEPTH_W'(STACK_DEPTH));
+
+    base_has_no_rpc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[w] != StateIdle && top.depth == DEPTH_W'(1) |-> top.rpc == PC_NONE);
+
+    ready_when_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reconv_sched_ready[w] |-> reconv_warp_live[w] && state_q[w] == StateRun &&
+        top.active != '0);
+
+    barrier_wait_is_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reconv_sched_barrier_wait[w] == (state_q[w] == StateBarrier));
+
+    complete_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_grant[w] |-> scoreboard_warp_drained[w]);
+
+    live_until_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reconv_warp_live[w] == (state_q[w] != StateIdle));
+  end
+
+endmodule
+
+bind gzws_reconv gzws_reconv_checker u_reconv_checker (.*);
