@@ -386,7 +386,9 @@ all arithmetic is modulo 2\ :sup:`32`. An opcode not listed returns zero.
 
 The LSU model's memory is word-addressed by the byte address divided by four,
 and a word that was never stored reads as zero. A branch is an ALU
-instruction with ``branch`` set and ``dst_valid`` clear. Its ``target`` is the
+instruction with ``branch`` set and ``dst_valid`` clear. The ``branch`` flag of
+any other unit's instruction is ignored, and its records carry a clear branch
+bit in the tag. Its ``target`` is the
 taken PC and ``rpc`` the PC at which its paths reconverge (usually the
 immediate post-dominator).
 

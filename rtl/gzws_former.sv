@@ -90,7 +90,9 @@ module gzws_former
     queue_write_entry.instr.tag.warp = sched_issue_s1.warp;
     queue_write_entry.instr.tag.dst_reg = sched_issue_s1.instr.dst_reg;
     queue_write_entry.instr.tag.dst_valid = sched_issue_s1.instr.dst_valid;
-    queue_write_entry.instr.tag.branch = sched_issue_s1.instr.branch;
+    // only the alu resolves branches, a branch flag on another unit is ignored
+    queue_write_entry.instr.tag.branch = sched_issue_s1.instr.branch &&
+        sched_issue_s1.instr.unit == UNIT_ALU;
     queue_write_entry.instr.src_valid = sched_issue_s1.instr.src_valid;
     queue_write_entry.instr.src_reg = sched_issue_s1.instr.src_reg;
     queue_write_entry.mask = sched_issue_s1.mask;
