@@ -1,0 +1,54 @@
+module gzws_collector_checker
+  import gzws_pkg::*;
+#(
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        busy_q,
+    input logic                                        arbiter_collector_alloc,
+    input logic                                        dispatch_collector_take,
+    // the checker looks at the source and lane valid bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input subwarp_t                                    subwarp_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [ NUM_SLICES-1:0][NUM_SOURCES-1:0] pending_q,
+    input logic     [ NUM_SLICES-1:0][NUM_SOURCES-1:0] granted_q,
+    input lanes_t   [NUM_SOURCES-1:0]                  arrived_q,
+    input lanes_t   [NUM_SOURCES-1:0]                  capture
+);
+
+  // assertions are disabled by the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+
+  lanes_t [NUM_SOURCES-1:0] capture_outside;
+
+  always_comb begin
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      capture_outside[source] = capture[source] & (arrived_q[source] |
+          ~subwarp_q.lane_valid | {NUM_LANES{!subwarp_q.src_valid[source] || !busy_q}});
+    end
+  end
+
+  a_capture_pending_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_outside == '0);
+
+  a_reads_only_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_q |-> pending_q == '0 && granted_q == '0);
+
+  a_pending_not_arrived :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q && pending_q != '0 |-> !(&arrived_q));
+
+  a_take_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_collector_take |-> busy_q);
+
+  a_alloc_not_while_reading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arbiter_collector_alloc |-> pending_q == '0 && granted_q == '0);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind gzws_collector gzws_collector_checker u_collector_checker (.*);
