@@ -1,0 +1,310 @@
+Verification
+============
+
+The block is verified at its ports by a SystemVerilog testbench that runs
+test kernels against a transaction-level reference model. The model and the
+testbench are written from :doc:`interface` alone. Every expected value comes
+from the model, from the testbench's own unit models, or from an independent
+implementation such as OpenSSL, and never from the design. Internal invariants
+are checked by concurrent assertions in bound checker modules (``dv/checkers``),
+which run in every test.
+
+Reference model
+---------------
+
+The model (``dv/model/gzws_ref_model.sv``, package ``gzws_ref_model``) is a
+behavioral interpreter of the decoded instruction format, the opcode tables and
+the reconvergence-stack rules of :doc:`interface`. It runs every launch of a
+kernel before the simulation starts. Warps run in launch order, each up to a
+barrier or its end, and a barrier opens when its arrived and completed warps
+make up the workgroup. Memory is shared by all warps, so a kernel must not let
+warps communicate through memory except across a barrier.
+
+For each launch the model produces:
+
+* the issue trace, a list of (pc, active mask) for every executed instruction,
+  CTRL instructions included,
+* every execution-unit instruction with its sub-warps in dispatch order, each
+  with ``lane_valid``, ``lane_row`` and the three operand vectors,
+* the PCs to which the fetch stream may be redirected, in order,
+* whether the warp traps, with the trap cause and PC,
+* the final memory.
+
+Registers that no launch beat writes are unknown. An active thread that reads
+an unknown register is a kernel bug, and the model reports it and fails the
+test before the simulation starts.
+
+Testbench
+---------
+
+The top module is ``tb_gzws_top``. Its classes are in ``dv/tb/gzws_tb_pkg.sv``.
+Inputs are driven shortly after the rising edge, and every handshake is
+sampled at the falling edge, so a transfer seen there completes at the next
+rising edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Behavior
+   * - kernel loader
+     - reads the kernel format below and fills the model's program, launches and
+       memory
+   * - fetch model
+     - one stream per warp, driven by START, REDIRECT and STOP, one instruction per
+       credit with random latency, at most one instruction per cycle; past the end
+       of the program it presents an illegal CTRL opcode
+   * - launch driver
+     - header then register beats (one per register and row) with valid held until
+       ready and random gaps; the first header of a workgroup index waits until
+       the previous use of that index has completed
+   * - unit models
+     - ALU, MUL, SFU and LSU with random latency, random ``dispatch_ready`` and random
+       withholding of ready records; the LSU model has its own memory and performs
+       each access when it takes the sub-warp
+   * - APB driver
+     - setup and access phases, waits for ``apb_pready``
+   * - watchdog
+     - fails the test when the launches have not all completed within
+       ``max_cycles``
+
+The checkers in the testbench are:
+
+* every dispatched sub-warp is matched to the oldest outstanding expected
+  instance of its warp and pc with the same ``lane_valid`` and ``lane_row``, and
+  its unit, opcode, immediate, tag and operand values are compared, so each
+  active thread is seen exactly once per instruction,
+* LSU sub-warps of one warp arrive in program order,
+* the dispatch payload is stable until ``dispatch_ready``,
+* no unit holds more outstanding sub-warps than its limit,
+* START carries the launch PC, every REDIRECT goes to a PC the model reaches
+  by a control-flow change, no credit exceeds the buffer depth and no credit
+  and command of one warp share a cycle,
+* ``done`` carries the launch's workgroup and the model's trapped flag, comes
+  after the last record of the warp and only once every expected sub-warp has
+  been dispatched,
+* at the end, every memory word the model holds is compared with the LSU
+  memory, the error bits, trap record and ``irq`` are read over APB and
+  compared, and ``SUBWARPS`` must equal the number of sub-warps the model issues,
+* every ready and valid output is low while ``rst_n`` is low.
+
+Slots are assigned by the block. The testbench maps a slot to a launch at the
+START command, in launch order.
+
+Kernel format
+-------------
+
+Kernels are kept in ``dv/tests/cases`` as ``NAME.s``. A file holds one
+instruction or directive per line. ``#`` starts a comment, and whitespace and
+commas separate operands. A label is ``name:`` at the start of a line, alone
+or before an instruction, and can be used as a target or an rpc. PCs are
+instruction indices counted from 0 in file order, and directives take no PC.
+Registers are written ``r0`` and up (below ``NUM_REGS``). Immediates are
+decimal, possibly negative, or hexadecimal with ``0x``.
+
+.. list-table:: Instruction forms (*d* destination, *a*, *b*, *c* sources 0 to 2)
+   :header-rows: 1
+
+   * - Form
+     - Mnemonics
+   * - ``op d, a, b``
+     - ``add sub and or xor shl shr sra rotl rotr seq sne slt sltu andn``,
+       ``mullo mulhu mulhs``
+   * - ``op d, a``
+     - ``not mov clz popc brev bswap``
+   * - ``op d, a, imm``
+     - ``addi subi andi ori xori shli shri srai rotli rotri seqi snei slti sltui``
+   * - ``op d, a, b, c``
+     - ``sel add3 xor3 maj choose mad``
+   * - ``movi d, imm`` and ``tid d``
+     - immediate and thread index
+   * - ``op a, b, target, rpc``
+     - ``beq bne blt bge bltu bgeu``
+   * - ``op a, imm, target, rpc``
+     - ``beqi bnei blti bgei bltui bgeui``
+   * - ``lw d, a, imm`` and ``sw b, a, imm``
+     - load from and store to byte address *a* + *imm* (for ``sw``, source 0 is
+       *a* and source 1 is *b*)
+   * - ``nop``, ``jmp target``, ``exit``, ``bar``
+     - CTRL
+   * - ``raw unit=U op=OP [d=N] [a=N] [b=N] [c=N] [imm=V] [branch=1] [target=L] [rpc=L]``
+     - any encoding, for illegal units and opcodes
+
+A destination written as ``-`` clears ``dst_valid``. An rpc may be ``none``
+(the all-ones PC). Fields that a form does not name are zero, and ``src_valid``
+has a bit set only for each source the form names.
+
+.. list-table:: Directives
+   :header-rows: 1
+
+   * - Directive
+     - Meaning
+   * - ``.warps N``
+     - launches (default 1), launch *i* being the *i*-th header presented
+   * - ``.threads N``
+     - threads per launch (default ``WARP_WIDTH``)
+   * - ``.threads_list N0 N1 ...``
+     - threads of each launch in turn
+   * - ``.wgsize N``
+     - warps per workgroup (default: all launches); the workgroup index is the launch
+       index divided by N, modulo ``NUM_WARPS``
+   * - ``.entry label``
+     - start PC (default 0)
+   * - ``.init rN KIND``
+     - initial value of rN in every thread, with KIND ``tid``, ``gtid`` (launch index
+       x ``WARP_WIDTH`` + tid), ``warp`` (launch index), ``lane``, ``row``, a constant or
+       ``rand`` (per thread, from the seed)
+   * - ``.mem ADDR V0 V1 ...``
+     - initial memory words from byte address ADDR
+   * - ``.memfile PATH ADDR``
+     - initial memory from a file of hexadecimal words, one per line, PATH relative
+       to the repository root
+   * - ``.check_mem ADDR COUNT``
+     - names a region that is compared and logged separately (every word the model
+       holds is compared in any case)
+   * - ``.expect_digest PATH ADDR``
+     - compares memory from ADDR with the hexadecimal words in PATH, which come
+       from an independent implementation
+   * - ``.max_cycles N``
+     - watchdog limit
+   * - ``.knob NAME VALUE``
+     - sets a testbench knob; a plusarg ``+NAME=VALUE`` overrides it
+
+.. list-table:: Knobs
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``fetch_latency_min``, ``fetch_latency_max``
+     - 1, 4
+     - cycles from a credit, START or REDIRECT to the instruction
+   * - ``alu_latency_min``, ``alu_latency_max`` (also ``mul_``, ``sfu_``, ``lsu_``)
+     - 1, 6
+     - cycles from taking a sub-warp to presenting its record
+   * - ``dispatch_stall``
+     - 20
+     - percent of cycles in which each unit holds ``dispatch_ready`` low
+   * - ``writeback_stall``
+     - 20
+     - percent of cycles in which a unit withholds a ready record
+   * - ``sfu_interval``
+     - 1
+     - the SFU takes at most one sub-warp every N cycles
+   * - ``launch_order``
+     - ``sequential``
+     - ``interleave`` puts the first header of the next workgroup (with its
+       register beats) inside a partly launched workgroup; the block must drop it
+       and set ``LAUNCH_INTERLEAVED``, and the header is presented again in turn
+   * - ``reset_at``
+     - none
+     - asserts ``rst_n`` for three cycles this many cycles after the first launch,
+       resets every model and runs the kernel again from the start
+   * - ``target_issue_rate``, ``target_slot_use``
+     - none
+     - prints the measured figure against the target
+   * - ``max_cycles``
+     - 200000
+     - watchdog limit
+
+A figure is the ``SUBWARPS`` register, read over APB at the end, divided by the
+cycles from the first to the last dispatch. It is printed as
+``FIGURE issue_rate=X target=Y MET`` (or ``MISSED``, likewise ``slot_use``). A
+missed target is reported but does not fail the test.
+
+Tests
+-----
+
+A test is selected by ``+test=NAME`` and seeded by ``+seed=N``, which feeds every
+random choice in the testbench. Every test ends with the line ``PASS``, or with
+``FAIL:`` and the first error and a non-zero exit status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``kernel``
+     - runs ``+kernel=dv/tests/cases/NAME.s`` against the model
+   * - ``basic``, ``branchy``
+     - small built-in kernels (partial warps, a divergent loop, a barrier with a
+       store read by another warp after it)
+   * - ``err_dead_warp``
+     - an instruction for a warp never started is dropped and sets
+       ``FETCH_DEAD_WARP``
+   * - ``err_no_entry``
+     - with the LSU stalled and both buffer entries full, an instruction without a
+       credit is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes
+   * - ``err_idle_record``
+     - a record for an idle warp is taken, dropped and sets ``RECORD_IDLE_WARP``
+   * - ``err_bad_header``
+     - size 0, size above ``NUM_WARPS``, thread count 0, thread count above
+       ``WARP_WIDTH`` and a size differing from the workgroup in use
+   * - ``err_group_full``
+     - a header for a workgroup whose warps are all running
+   * - ``err_beat_order``
+     - a register beat with no launch open, and a header in place of a register beat
+   * - ``err_interleaved``
+     - the ``interleave`` launch order
+   * - ``csr_basic``
+     - ``ID``, reset values, ``pslverr`` on an unmapped address, ``IRQ_ENABLE``
+   * - ``csr_counters``
+     - ``SUBWARPS`` against the model and its clear on write, ``WARP_LIVE``,
+       ``IDLE_CYCLES``
+   * - ``csr_trap``
+     - trap record, overflow bit, clearing, and ``irq`` masked by ``IRQ_ENABLE``
+   * - ``reset_alone``
+     - transfers offered during reset are not taken, then a kernel runs
+   * - ``reset_first_cycle``
+     - a launch beat and an APB read presented in the first cycle after reset; the
+       beat must be held one cycle and then taken
+   * - ``reset_traffic``
+     - a reset in mid-kernel, then the kernel runs again and must complete correctly
+
+Each protocol-error test checks that the transfer is dropped, that exactly the
+expected ``ERROR`` bit is set, that ``irq`` is raised, and that writing the bit
+with one clears it and lowers ``irq``.
+
+``dv/tests/tests.list`` holds the built-in tests with their seeds, one
+``name seed`` per line. ``dv/tests/kernels.list`` holds one kernel name and
+seed per line.
+
+Build and run
+-------------
+
+The testbench is built from the repository root:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wall \
+     -f rtl/gzws_r.f dv/checkers/*.sv dv/model/*.sv dv/tb/*.sv \
+     --top-module tb_gzws_top -Mdir build/tb_r
+
+and run from the repository root, because kernel and fixture paths are
+relative to it (``+root=DIR`` changes that):
+
+.. code-block:: sh
+
+   build/tb_r/Vtb_gzws_top +test=kernel +kernel=dv/tests/cases/sm3_hash.s +seed=31
+   build/tb_r/Vtb_gzws_top +test=err_no_entry +seed=1
+
+A bound assertion that fails stops the simulation, and the test then prints
+``FAIL: simulation stopped before the test ended``. For diagnosis only, the
+plusarg ``+assert_off`` turns the bound assertions off so that the model checks
+can run on. No listed test uses it.
+
+Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench reads
+every size from ``gzws_pkg``, so the same sources run on both builds.
+
+Limits
+------
+
+* CTRL instructions are not seen at the ports. Their effect is checked through
+  the sub-warps that follow, the REDIRECT and STOP commands and ``done``.
+* A REDIRECT is accepted when its PC is the next matching entry of the model's
+  list of control-flow targets, so an extra redirect to a correct PC is not
+  flagged.
+* A row index not below ``ROWS`` can be encoded only where ``ROWS`` is 1, so the
+  builds with four rows do not exercise that case of ``LAUNCH_BEAT_ORDER``.
+* The collect-latency figure is internal and is measured by the operand-path
+  testbench, not here.

@@ -1,0 +1,1087 @@
+// records are passed whole and slot numbers are held in int variables, so parts go unread
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_gzws_top;
+  import gzws_pkg::*;
+  import gzws_ref_model::*;
+  import gzws_tb_pkg::*;
+
+
+  localparam logic [CSR_ADDR_W-1:0] CSR_ID = 12'h000;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VERSION = 12'h004;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CONFIG0 = 12'h008;
+  localparam logic [CSR_ADDR_W-1:0] CSR_CONFIG1 = 12'h00C;
+  localparam logic [CSR_ADDR_W-1:0] CSR_WARP_LIVE = 12'h010;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TRAP_STATUS = 12'h020;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TRAP_WARP = 12'h024;
+  localparam logic [CSR_ADDR_W-1:0] CSR_TRAP_PC = 12'h028;
+  localparam logic [CSR_ADDR_W-1:0] CSR_ERROR = 12'h030;
+  localparam logic [CSR_ADDR_W-1:0] CSR_IRQ_ENABLE = 12'h034;
+  localparam logic [CSR_ADDR_W-1:0] CSR_SUBWARPS = 12'h040;
+  localparam logic [CSR_ADDR_W-1:0] CSR_IDLE_CYCLES = 12'h044;
+  localparam logic [CSR_ADDR_W-1:0] CSR_UNMAPPED = 12'hFFC;
+  localparam logic [31:0] ID_VALUE = 32'h475A_5753;
+  localparam int LSU = 3;
+
+  logic clk;
+  // the testbench samples reset at the clock to check outputs in reset
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic fetch_instr_valid;
+  fetch_instr_t fetch_instr;
+  logic fetch_ctrl_valid;
+  fetch_ctrl_t fetch_ctrl;
+  logic fetch_credit_valid;
+  warp_t fetch_credit_warp;
+  logic launch_valid;
+  logic launch_ready;
+  launch_beat_t launch_beat;
+  logic [NUM_EXEC_UNITS-1:0] dispatch_valid;
+  logic [NUM_EXEC_UNITS-1:0] dispatch_ready;
+  dispatch_t [NUM_EXEC_UNITS-1:0] dispatch_subwarp;
+  logic [NUM_EXEC_UNITS-1:0] writeback_valid;
+  logic [NUM_EXEC_UNITS-1:0] writeback_ready;
+  writeback_t [NUM_EXEC_UNITS-1:0] writeback_record;
+  logic done_valid;
+  done_t done;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [CSR_ADDR_W-1:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  gzws_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fetch_instr_valid(fetch_instr_valid),
+      .fetch_instr(fetch_instr),
+      .fetch_ctrl_valid(fetch_ctrl_valid),
+      .fetch_ctrl(fetch_ctrl),
+      .fetch_credit_valid(fetch_credit_valid),
+      .fetch_credit_warp(fetch_credit_warp),
+      .launch_valid(launch_valid),
+      .launch_ready(launch_ready),
+      .launch_beat(launch_beat),
+      .dispatch_valid(dispatch_valid),
+      .dispatch_ready(dispatch_ready),
+      .dispatch_subwarp(dispatch_subwarp),
+      .writeback_valid(writeback_valid),
+      .writeback_ready(writeback_ready),
+      .writeback_record(writeback_record),
+      .done_valid(done_valid),
+      .done(done),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq)
+  );
+
+  gzws_tb_random random;
+  gzws_tb_fetch fetch;
+  gzws_tb_unit unit_models[NUM_EXEC_UNITS];
+  gzws_tb_launch launcher;
+  gzws_tb_checker scoreboard;
+  gzws_tb_kernel kernel;
+  int seed;
+  int watchdog_limit;
+  bit models_on;
+  string test_name;
+  bit test_reported;
+
+  logic [NUM_EXEC_UNITS-1:0] dispatch_waiting;
+  dispatch_t [NUM_EXEC_UNITS-1:0] dispatch_held;
+  int ready_low_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // inputs change two time unit_models after the edge and are sampled at the falling edge, so
+  // this block is a delayed driver, not a flop
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    gzws_tb_log::cycle++;
+    #2;
+    if (rst_n && models_on) begin
+      fetch.drive(gzws_tb_log::cycle);
+      fetch_instr_valid = fetch.valid;
+      fetch_instr = fetch.payload;
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        unit_models[unit].drive(gzws_tb_log::cycle);
+        dispatch_ready[unit] = unit_models[unit].dispatch_ready;
+        writeback_valid[unit] = unit_models[unit].presenting;
+        writeback_record[unit] = unit_models[unit].presenting ? unit_models[unit].current.record : '0;
+      end
+      launcher.drive(gzws_tb_log::cycle);
+      launch_valid = launcher.valid;
+      launch_beat  = launcher.valid ? launcher.current.beat : '0;
+    end else if (!rst_n) begin
+      fetch_instr_valid = 1'b0;
+      dispatch_ready = '0;
+      writeback_valid = '0;
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (launch_ready || dispatch_valid != '0 || writeback_ready != '0 || fetch_ctrl_valid ||
+          fetch_credit_valid || done_valid || apb_pready)
+        gzws_tb_log::error("a ready or valid output is high in reset");
+    end else if (models_on) begin
+      observe();
+    end
+  end
+
+  function automatic int outstanding_of(int slot);
+    int total;
+    total = 0;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++)
+    total += unit_models[unit].outstanding_warp[slot];
+    return total;
+  endfunction
+
+  function automatic void observe();
+    longint cycle;
+    cycle = gzws_tb_log::cycle;
+
+    // handshake stability
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (dispatch_waiting[unit] && (!dispatch_valid[unit] || dispatch_subwarp[unit] != dispatch_held[unit]))
+        gzws_tb_log::error($sformatf("unit %0d: dispatch withdrawn or changed before ready", unit));
+      dispatch_waiting[unit] = dispatch_valid[unit] && !dispatch_ready[unit];
+      dispatch_held[unit] = dispatch_subwarp[unit];
+    end
+
+    // dispatch and writeback
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (dispatch_valid[unit] && dispatch_ready[unit])
+        scoreboard.on_dispatch(cycle, unit, dispatch_subwarp[unit]);
+      unit_models[unit].observe(cycle, dispatch_valid[unit], dispatch_subwarp[unit],
+                                writeback_ready[unit]);
+    end
+
+    // launch
+    if (launch_valid && !launch_ready) ready_low_cycles++;
+    launcher.observe(launch_ready);
+
+    // completion
+    if (done_valid) begin
+      scoreboard.on_done(done, outstanding_of(int'(done.warp)));
+      launcher.release_workgroup(done.workgroup);
+    end
+
+    // commands and credits, after completion so that a slot can be reused in one cycle
+    if (fetch_ctrl_valid) scoreboard.on_command(fetch_ctrl);
+    fetch.observe(cycle, fetch_ctrl_valid, fetch_ctrl, fetch_credit_valid, fetch_credit_warp);
+  endfunction
+
+  // apb
+  task automatic apb_transfer(input logic write, input logic [CSR_ADDR_W-1:0] address,
+                              input logic [31:0] write_data, output logic [31:0] read_data,
+                              output logic error, input bit now = 1'b0);
+    int wait_cycles;
+    if (!now) begin
+      @(posedge clk);
+      #1;
+    end
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = write_data;
+    @(posedge clk);
+    #1;
+    apb_penable = 1'b1;
+    wait_cycles = 0;
+    forever begin
+      @(negedge clk);
+      if (apb_pready) break;
+      wait_cycles++;
+      if (wait_cycles > 16) begin
+        gzws_tb_log::error($sformatf("APB access to %h never completes", address));
+        break;
+      end
+    end
+    read_data = apb_prdata;
+    error = apb_pslverr;
+    @(posedge clk);
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+  endtask
+
+  task automatic csr_read(input logic [CSR_ADDR_W-1:0] address, output logic [31:0] data);
+    logic error;
+    apb_transfer(1'b0, address, '0, data, error);
+    if (error) gzws_tb_log::error($sformatf("pslverr on read of %h", address));
+  endtask
+
+  task automatic csr_write(input logic [CSR_ADDR_W-1:0] address, input logic [31:0] data);
+    logic [31:0] unused;
+    logic error;
+    apb_transfer(1'b1, address, data, unused, error);
+    if (error) gzws_tb_log::error($sformatf("pslverr on write of %h", address));
+  endtask
+
+  task automatic csr_expect(input logic [CSR_ADDR_W-1:0] address, input logic [31:0] expected,
+                            input string name);
+    logic [31:0] data;
+    csr_read(address, data);
+    if (data !== expected)
+      gzws_tb_log::error($sformatf("%s reads %h, expected %h", name, data, expected));
+  endtask
+
+  // reset of the block and every model
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    models_on = 1'b0;
+    fetch_instr_valid = 1'b0;
+    fetch_instr = '0;
+    launch_valid = 1'b0;
+    launch_beat = '0;
+    dispatch_ready = '0;
+    writeback_valid = '0;
+    writeback_record = '0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    fetch.reset();
+    foreach (unit_models[unit]) unit_models[unit].reset();
+    launcher.reset();
+    dispatch_waiting = '0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    models_on = 1'b1;
+  endtask
+
+  function automatic void configure_models();
+    fetch.latency_min = kernel.knobs.get_int("fetch_latency_min", 1);
+    fetch.latency_max = kernel.knobs.get_int("fetch_latency_max", 4);
+    foreach (unit_models[unit]) begin
+      string prefix;
+      prefix = unit == 0 ? "alu" : unit == 1 ? "mul" : unit == 2 ? "sfu" : "lsu";
+      unit_models[unit].latency_min = kernel.knobs.get_int({prefix, "_latency_min"}, 1);
+      unit_models[unit].latency_max = kernel.knobs.get_int({prefix, "_latency_max"}, 6);
+      unit_models[unit].dispatch_stall = kernel.knobs.get_int("dispatch_stall", 20);
+      unit_models[unit].writeback_stall = kernel.knobs.get_int("writeback_stall", 20);
+      unit_models[unit].interval = unit == 2 ? kernel.knobs.get_int("sfu_interval", 1) : 1;
+    end
+    watchdog_limit = kernel.max_cycles;
+  endfunction
+
+  function automatic void load_memory();
+    unit_models[LSU].memory.delete();
+    foreach (kernel.initial_memory[address])
+    unit_models[LSU].memory[address] = kernel.initial_memory[address];
+  endfunction
+
+  // new kernel object from a file or from inline lines, model run included
+  function automatic bit prepare_kernel(string path, string lines[$]);
+    kernel = new(seed);
+    void'($value$plusargs("root=%s", kernel.root));
+    kernel.name = path;
+    if (lines.size() > 0) void'(kernel.load_lines(lines));
+    else void'(kernel.load_file({kernel.root, "/", path}));
+    if (kernel.failed) return 1'b0;
+    kernel.model.run();
+    foreach (kernel.model.errors[index]) gzws_tb_log::error(kernel.model.errors[index]);
+    if (kernel.model.errors.size() > 0) return 1'b0;
+    scoreboard = new(kernel.model);
+    fetch.code = kernel.model.code;
+    configure_models();
+    return 1'b1;
+  endfunction
+
+  function automatic int start_kernel();
+    int intruders;
+    scoreboard.reset();
+    load_memory();
+    intruders = launcher.enqueue(
+        kernel.model, kernel.knobs.get_string("launch_order", "sequential") == "interleave");
+    return intruders;
+  endfunction
+
+  // waits for every launch to complete, or for the watchdog
+  task automatic wait_kernel(longint limit_cycle = -1);
+    longint start;
+    start = gzws_tb_log::cycle;
+    while (!scoreboard.finished()) begin
+      @(negedge clk);
+      if (limit_cycle >= 0 && gzws_tb_log::cycle >= limit_cycle) return;
+      if (gzws_tb_log::cycle - start > longint'(watchdog_limit)) begin
+        gzws_tb_log::error($sformatf(
+                           "watchdog: %0d of %0d launches started, %0d done, %0d sub-warps dispatched after %0d cycles",
+                           scoreboard.next_start,
+                           kernel.model.warps.size(),
+                           scoreboard.done_count,
+                           scoreboard.dispatched,
+                           watchdog_limit
+                           ));
+        return;
+      end
+      if (gzws_tb_log::error_count > 20) return;
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  function automatic void check_memory();
+    int compared;
+    compared = 0;
+    foreach (kernel.model.memory[address]) begin
+      data_t seen;
+      seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
+      if (seen != kernel.model.memory[address]) begin
+        gzws_tb_log::error(
+            $sformatf(
+            "memory %h holds %h, expected %h", address << 2, seen, kernel.model.memory[address]));
+      end
+      compared++;
+    end
+    foreach (unit_models[LSU].memory_written[address]) begin
+      if (!kernel.model.memory.exists(address))
+        gzws_tb_log::error($sformatf(
+                           "memory %h written, the model writes nothing there", address << 2));
+    end
+    foreach (kernel.check_regions[index]) begin
+      for (int word = 0; word < kernel.check_regions[index].count; word++) begin
+        int unsigned address;
+        data_t expected;
+        data_t seen;
+        address = (kernel.check_regions[index].address >> 2) + word;
+        expected = kernel.model.memory.exists(address) ? kernel.model.memory[address] : '0;
+        seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
+        if (seen != expected)
+          gzws_tb_log::error(
+              $sformatf(
+              "checked region: memory %h holds %h, expected %h", address << 2, seen, expected));
+      end
+    end
+    foreach (kernel.digests[index]) begin
+      foreach (kernel.digests[index].words[word]) begin
+        int unsigned address;
+        data_t seen;
+        address = (kernel.digests[index].address >> 2) + word;
+        seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
+        if (seen != kernel.digests[index].words[word])
+          gzws_tb_log::error($sformatf(
+                             "%s word %0d: memory %h holds %h, expected %h",
+                             kernel.digests[index].path,
+                             word,
+                             address << 2,
+                             seen,
+                             kernel.digests[index].words[word]
+                             ));
+        if (kernel.model.memory.exists(
+                address
+            ) && kernel.model.memory[address] != kernel.digests[index].words[word])
+          gzws_tb_log::error($sformatf(
+                             "%s word %0d: the model gives %h",
+                             kernel.digests[index].path,
+                             word,
+                             kernel.model.memory[address]
+                             ));
+      end
+    end
+    gzws_tb_log::note($sformatf("%0d memory words compared", compared));
+  endfunction
+
+  // trap record, error bits and irq against the model
+  task automatic check_status(logic [31:0] expected_errors);
+    logic [31:0] status;
+    logic [31:0] trap_warp;
+    logic [31:0] trap_pc;
+    logic [31:0] errors;
+    logic [31:0] enable;
+    int traps[$];
+    bit matched;
+    foreach (kernel.model.warps[index])
+      if (kernel.model.warps[index].state == WARP_TRAPPED) traps.push_back(index);
+    csr_read(CSR_TRAP_STATUS, status);
+    csr_read(CSR_TRAP_WARP, trap_warp);
+    csr_read(CSR_TRAP_PC, trap_pc);
+    csr_read(CSR_ERROR, errors);
+    csr_read(CSR_IRQ_ENABLE, enable);
+    if (errors != expected_errors)
+      gzws_tb_log::error($sformatf("ERROR reads %h, expected %h", errors, expected_errors));
+    if (status[0] != (traps.size() > 0) || status[1] != (traps.size() > 1))
+      gzws_tb_log::error($sformatf(
+                         "TRAP_STATUS reads %h with %0d traps expected", status, traps.size()));
+    matched = traps.size() == 0;
+    foreach (traps[index]) begin
+      gzws_ref_warp warp;
+      warp = kernel.model.warps[traps[index]];
+      if (status[5:4] == warp.trap_cause && trap_pc == warp.trap_pc &&
+          int'(trap_warp) == scoreboard.launch_slot[traps[index]])
+        matched = 1'b1;
+    end
+    if (!matched)
+      gzws_tb_log::error($sformatf(
+                         "trap record cause %0d warp %0d pc %0d matches no trapped warp",
+                         status[5:4],
+                         trap_warp,
+                         trap_pc
+                         ));
+    @(negedge clk);
+    if (irq !== ((status[0] && enable[0]) || (errors != 0 && enable[1])))
+      gzws_tb_log::error(
+          $sformatf("irq %b with TRAP_STATUS %h ERROR %h IRQ_ENABLE %h", irq, status, errors, enable
+          ));
+  endtask
+
+  task automatic report_figures();
+    logic [31:0] subwarps;
+    longint span;
+    real rate;
+    csr_read(CSR_SUBWARPS, subwarps);
+    if (int'(subwarps) != kernel.model.total_subwarps)
+      gzws_tb_log::error(
+          $sformatf(
+          "SUBWARPS reads %0d, the model issues %0d", subwarps, kernel.model.total_subwarps));
+    if (scoreboard.dispatched != kernel.model.total_subwarps)
+      gzws_tb_log::error($sformatf(
+                         "%0d sub-warps dispatched, the model issues %0d",
+                         scoreboard.dispatched,
+                         kernel.model.total_subwarps
+                         ));
+    span = scoreboard.last_dispatch - scoreboard.first_dispatch + 1;
+    rate = span > 0 ? real'(subwarps) / real'(span) : 0.0;
+    if (kernel.knobs.exists("target_issue_rate"))
+      $display(
+          "FIGURE issue_rate=%0.3f target=%0.3f %0s",
+          rate,
+          kernel.knobs.get_real(
+              "target_issue_rate", 0.0
+          ),
+          rate >= kernel.knobs.get_real(
+              "target_issue_rate", 0.0
+          ) ? "MET" : "MISSED"
+      );
+    if (kernel.knobs.exists("target_slot_use"))
+      $display(
+          "FIGURE slot_use=%0.3f target=%0.3f %0s",
+          rate,
+          kernel.knobs.get_real(
+              "target_slot_use", 0.0
+          ),
+          rate >= kernel.knobs.get_real(
+              "target_slot_use", 0.0
+          ) ? "MET" : "MISSED"
+      );
+  endtask
+
+  // complete kernel run, with an optional reset under traffic
+  task automatic run_kernel(string path, string lines[$], bit check_registers = 1'b1);
+    int intruders;
+    int reset_at;
+    if (!prepare_kernel(path, lines)) return;
+    reset_at  = kernel.knobs.get_int("reset_at", -1);
+    intruders = start_kernel();
+    if (reset_at >= 0) begin
+      wait_kernel(gzws_tb_log::cycle + longint'(reset_at));
+      gzws_tb_log::note($sformatf(
+                        "reset under traffic, %0d of %0d launches done",
+                        scoreboard.done_count,
+                        kernel.model.warps.size()
+                        ));
+      apply_reset(3);
+      intruders = start_kernel();
+    end
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    if (!check_registers) return;
+    check_status(intruders > 0 ? 32'h1 << ERR_LAUNCH_INTERLEAVED : 32'h0);
+    report_figures();
+  endtask
+
+  // small kernels of the directed tests
+  function automatic void kernel_lines(string name, ref string lines[$]);
+    lines.delete();
+    case (name)
+      "basic": begin
+        lines = '{
+            ".warps 3",
+            ".threads_list 64 20 1",
+            ".init r1 tid",
+            ".init r2 warp",
+            "  movi r3, 0x100",
+            "  add r4, r1, r2",
+            "  mullo r5, r4, r4",
+            "  popc r6, r5",
+            "  shli r7, r1, 2",
+            "  add r7, r7, r3",
+            "  shli r8, r2, 8",
+            "  add r7, r7, r8",
+            "  sw r6, r7, 0",
+            "  lw r9, r7, 0",
+            "  add r10, r9, r5",
+            "  sw r10, r7, 0x1000",
+            "  exit"
+        };
+      end
+      "branchy": begin
+        lines = '{
+            ".warps 4",
+            ".wgsize 2",
+            ".init r1 tid",
+            ".init r2 gtid",
+            "  movi r3, 0",
+            "loop: andi r4, r1, 3",
+            "  bnei r4, 0, skip, join",
+            "  addi r3, r3, 5",
+            "skip: nop",
+            "join: addi r1, r1, 1",
+            "  slti r5, r3, 20",
+            "  bnei r5, 0, loop, done",
+            "done: shli r6, r2, 2",
+            "  sw r3, r6, 0x2000",
+            "  bar",
+            "  xori r9, r2, 64",
+            "  shli r9, r9, 2",
+            "  lw r7, r9, 0x2000",
+            "  add r8, r7, r7",
+            "  sw r8, r6, 0x3000",
+            "  exit"
+        };
+      end
+      "stall_lsu": begin
+        lines = '{
+            ".threads 16",
+            ".init r1 tid",
+            "  lw r2, r1, 0",
+            "  add r3, r2, r2",
+            "  add r4, r2, r2",
+            "  add r5, r3, r4",
+            "  add r6, r5, r1",
+            "  shli r7, r1, 2",
+            "  sw r6, r7, 0x400",
+            "  exit"
+        };
+      end
+      "illegal": begin
+        lines = '{".threads 8", ".init r1 tid", "  addi r2, r1, 1", "  raw unit=4 op=9", "  exit"};
+      end
+      "overflow": begin
+        lines = '{
+            ".threads 32",
+            ".init r1 tid",
+            "  beqi r1, 0, away, j0",
+            "  beqi r1, 1, away, j1",
+            "  beqi r1, 2, away, j2",
+            "  beqi r1, 3, away, j3",
+            "  beqi r1, 4, away, j4",
+            "  beqi r1, 5, away, j5",
+            "  beqi r1, 6, away, j6",
+            "  beqi r1, 7, away, j7",
+            "  beqi r1, 8, away, j8",
+            "  beqi r1, 9, away, j9",
+            "j9: nop",
+            "j8: nop",
+            "j7: nop",
+            "j6: nop",
+            "j5: nop",
+            "j4: nop",
+            "j3: nop",
+            "j2: nop",
+            "j1: nop",
+            "j0: exit",
+            "away: exit"
+        };
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task automatic run_named(string name, bit check_registers = 1'b1);
+    string lines[$];
+    kernel_lines(name, lines);
+    run_kernel(name, lines, check_registers);
+  endtask
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_error_bit(int error_bit, string name);
+    logic [31:0] errors;
+    wait_cycles(4);
+    csr_read(CSR_ERROR, errors);
+    if (errors != (32'h1 << error_bit))
+      gzws_tb_log::error($sformatf(
+                         "%s: ERROR reads %h, expected %h", name, errors, 32'h1 << error_bit));
+    @(negedge clk);
+    if (irq !== 1'b1) gzws_tb_log::error($sformatf("%s: irq low with an error pending", name));
+    csr_write(CSR_ERROR, 32'h1 << error_bit);
+    csr_expect(CSR_ERROR, 32'h0, {name, ": ERROR after clearing"});
+    @(negedge clk);
+    if (irq !== 1'b0) gzws_tb_log::error($sformatf("%s: irq high after clearing", name));
+  endtask
+
+  task automatic wait_started(int launch_count);
+    int guard;
+    guard = 0;
+    while (scoreboard.next_start < launch_count && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (scoreboard.next_start < launch_count) gzws_tb_log::error("launch never started");
+  endtask
+
+  task automatic expect_no_start(int cycles, string name);
+    int started;
+    started = scoreboard.next_start;
+    wait_cycles(cycles);
+    if (scoreboard.next_start != started)
+      gzws_tb_log::error($sformatf("%s: dropped launch started", name));
+  endtask
+
+  // protocol errors
+  task automatic test_err_dead_warp();
+    fetch_instr_t instr;
+    string lines[$];
+    instr = '0;
+    instr.warp = warp_t'(NUM_WARPS - 1);
+    instr.instr.unit = UNIT_ALU;
+    instr.instr.dst_valid = 1'b1;
+    instr.instr.dst_reg = reg_t'(1);
+    fetch.inject(instr);
+    expect_no_start(8, "dead warp");
+    if (scoreboard.dispatched != 0)
+      gzws_tb_log::error("instruction for a dead warp was dispatched");
+    expect_error_bit(ERR_FETCH_DEAD_WARP, "dead warp");
+    run_named("basic");
+  endtask
+
+  task automatic test_err_no_entry();
+    string lines[$];
+    fetch_instr_t instr;
+    int slot;
+    int guard;
+    kernel_lines("stall_lsu", lines);
+    if (!prepare_kernel("stall_lsu", lines)) return;
+    unit_models[LSU].hold = 1'b1;
+    void'(start_kernel());
+    wait_started(1);
+    slot  = scoreboard.launch_slot[0];
+    guard = 0;
+    while (!(fetch.pc[slot] == 3 && fetch.credits[slot] == 0) && guard < 500) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 500) begin
+      gzws_tb_log::error("the instruction buffer never fills");
+      return;
+    end
+    wait_cycles(6);
+    instr.warp  = warp_t'(slot);
+    instr.instr = fetch.lookup(3);
+    fetch.inject(instr);
+    wait_cycles(2);
+    expect_error_bit(ERR_FETCH_NO_ENTRY, "no entry");
+    unit_models[LSU].hold = 1'b0;
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h0);
+  endtask
+
+  task automatic test_err_idle_record();
+    writeback_t record;
+    int guard;
+    record = '0;
+    record.tag.warp = warp_t'(2);
+    record.tag.dst_valid = 1'b1;
+    record.tag.dst_reg = reg_t'(5);
+    record.write = 1'b1;
+    record.lane_valid = '1;
+    unit_models[1].inject_record(record);
+    guard = 0;
+    while (unit_models[1].taken_records == 0 && guard < 50) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (unit_models[1].taken_records == 0)
+      gzws_tb_log::error("record for an idle warp is never taken");
+    expect_error_bit(ERR_RECORD_IDLE_WARP, "idle record");
+    run_named("basic");
+  endtask
+
+  function automatic void push_beat(launch_beat_t beat);
+    launcher.items.push_back('{beat: beat, launch_index: -1, intruder: 1'b1,
+                             first_of_group: 1'b0});
+  endfunction
+
+  function automatic launch_beat_t register_beat(int register_index, bit last);
+    launch_beat_t beat;
+    beat = '0;
+    beat.last = last;
+    beat.register_fields.register_index = reg_t'(register_index);
+    beat.register_fields.data = '1;
+    return beat;
+  endfunction
+
+  task automatic test_err_bad_header();
+    int sizes[4] = '{0, NUM_WARPS + 1, 1, 1};
+    int counts[4] = '{WARP_WIDTH, WARP_WIDTH, 0, WARP_WIDTH + 1};
+    string lines[$];
+    int position;
+    for (int index = 0; index < 4; index++) begin
+      push_beat(gzws_tb_launch::header(0, counts[index], 1, sizes[index], 1'b0));
+      push_beat(register_beat(1, 1'b1));
+      expect_no_start(12, "bad header");
+      expect_error_bit(ERR_LAUNCH_BAD_HEADER, $sformatf(
+                       "bad header size %0d count %0d", sizes[index], counts[index]));
+    end
+
+    // size that differs from the workgroup in use, inside a good launch
+    kernel_lines("branchy", lines);
+    if (!prepare_kernel("branchy", lines)) return;
+    void'(start_kernel());
+    position = -1;
+    foreach (launcher.items[item]) if (launcher.items[item].launch_index == 1) position = item;
+    launcher.items.insert(position,
+                          '{
+                              beat: gzws_tb_launch::header(0, 8, 0, 3, 1'b1),
+                              launch_index: -1,
+                              intruder: 1'b1,
+                              first_of_group: 1'b0
+                          });
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h1 << ERR_LAUNCH_BAD_HEADER);
+  endtask
+
+  task automatic test_err_group_full();
+    string lines[$];
+    kernel_lines("stall_lsu", lines);
+    if (!prepare_kernel("stall_lsu", lines)) return;
+    unit_models[LSU].hold = 1'b1;
+    void'(start_kernel());
+    wait_started(1);
+    push_beat(gzws_tb_launch::header(0, 16, 0, 1, 1'b0));
+    push_beat(register_beat(1, 1'b1));
+    expect_no_start(12, "group full");
+    expect_error_bit(ERR_LAUNCH_GROUP_FULL, "group full");
+    unit_models[LSU].hold = 1'b0;
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h0);
+  endtask
+
+  task automatic test_err_beat_order();
+    string lines[$];
+    int position;
+    push_beat(register_beat(1, 1'b1));
+    expect_no_start(8, "register beat first");
+    expect_error_bit(ERR_LAUNCH_BEAT_ORDER, "register beat first");
+
+    // header in place of a register beat, the launch goes on
+    kernel_lines("basic", lines);
+    if (!prepare_kernel("basic", lines)) return;
+    void'(start_kernel());
+    position = 2;
+    launcher.items.insert(position,
+                          '{
+                              beat: gzws_tb_launch::header(0, 8, 0, 1, 1'b1),
+                              launch_index: -1,
+                              intruder: 1'b1,
+                              first_of_group: 1'b0
+                          });
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h1 << ERR_LAUNCH_BEAT_ORDER);
+  endtask
+
+  task automatic test_err_interleaved();
+    string lines[$];
+    kernel_lines("branchy", lines);
+    lines.push_back(".knob launch_order interleave");
+    run_kernel("branchy", lines);
+  endtask
+
+  // registers
+  task automatic test_csr_basic();
+    logic [31:0] data;
+    logic error;
+    csr_expect(CSR_ID, ID_VALUE, "ID");
+    csr_expect(CSR_VERSION, 32'h0001_0000, "VERSION");
+    csr_expect(CSR_CONFIG0, {8'(NUM_BANKS), 8'(NUM_LANES), 8'(WARP_WIDTH), 8'(NUM_WARPS)},
+               "CONFIG0");
+    csr_expect(
+        CSR_CONFIG1, {
+        VARIANT == VARIANT_C, 7'(GROUP_SIZE), 8'(STACK_DEPTH), 8'(NUM_REGS), 8'(NUM_COLLECTORS)},
+        "CONFIG1");
+    csr_expect(CSR_IRQ_ENABLE, 32'h3, "IRQ_ENABLE after reset");
+    csr_expect(CSR_ERROR, 32'h0, "ERROR after reset");
+    csr_expect(CSR_TRAP_STATUS, 32'h0, "TRAP_STATUS after reset");
+    csr_expect(CSR_WARP_LIVE, 32'h0, "WARP_LIVE after reset");
+    csr_expect(CSR_SUBWARPS, 32'h0, "SUBWARPS after reset");
+    apb_transfer(1'b0, CSR_UNMAPPED, '0, data, error);
+    if (!error || data != 0) gzws_tb_log::error("no pslverr or non-zero data on an unmapped read");
+    apb_transfer(1'b0, CSR_ID + 12'h2, '0, data, error);
+    if (!error)
+      gzws_tb_log::error("no pslverr on a read at an offset that is not a multiple of four");
+    apb_transfer(1'b1, CSR_UNMAPPED, 32'hFFFF_FFFF, data, error);
+    if (!error) gzws_tb_log::error("no pslverr on an unmapped write");
+    csr_write(CSR_ID, 32'h0);
+    csr_expect(CSR_ID, ID_VALUE, "ID after a write");
+    csr_write(CSR_IRQ_ENABLE, 32'h0);
+    csr_expect(CSR_IRQ_ENABLE, 32'h0, "IRQ_ENABLE written 0");
+    csr_write(CSR_IRQ_ENABLE, 32'h3);
+    csr_expect(CSR_IRQ_ENABLE, 32'h3, "IRQ_ENABLE written 3");
+    if (irq !== 1'b0) gzws_tb_log::error("irq high with nothing pending");
+  endtask
+
+  task automatic test_csr_counters();
+    logic [31:0] idle_first;
+    logic [31:0] idle_second;
+    logic [31:0] live;
+    string lines[$];
+    run_named("basic");
+    csr_write(CSR_SUBWARPS, 32'h0);
+    csr_expect(CSR_SUBWARPS, 32'h0, "SUBWARPS after a write");
+    csr_expect(CSR_WARP_LIVE, 32'h0, "WARP_LIVE with every warp done");
+    csr_read(CSR_IDLE_CYCLES, idle_first);
+    wait_cycles(20);
+    csr_read(CSR_IDLE_CYCLES, idle_second);
+    if (idle_second != idle_first)
+      gzws_tb_log::error(
+          $sformatf("IDLE_CYCLES counts with no warp live (%0d then %0d)", idle_first, idle_second
+          ));
+
+    // live mask and idle count while a warp waits on the LSU
+    kernel_lines("stall_lsu", lines);
+    if (!prepare_kernel("stall_lsu", lines)) return;
+    unit_models[LSU].hold = 1'b1;
+    void'(start_kernel());
+    wait_started(1);
+    wait_cycles(30);
+    csr_read(CSR_WARP_LIVE, live);
+    if (live != (32'h1 << scoreboard.launch_slot[0]))
+      gzws_tb_log::error(
+          $sformatf("WARP_LIVE reads %h with warp %0d running", live, scoreboard.launch_slot[0]));
+    csr_read(CSR_IDLE_CYCLES, idle_first);
+    wait_cycles(20);
+    csr_read(CSR_IDLE_CYCLES, idle_second);
+    if (idle_second < idle_first + 20)
+      gzws_tb_log::error(
+          $sformatf(
+          "IDLE_CYCLES grows from %0d to %0d over 23 stalled cycles", idle_first, idle_second));
+    csr_write(CSR_IDLE_CYCLES, 32'h5);
+    csr_read(CSR_IDLE_CYCLES, idle_first);
+    if (idle_first > 8)
+      gzws_tb_log::error($sformatf("IDLE_CYCLES reads %0d three cycles after a write", idle_first));
+    unit_models[LSU].hold = 1'b0;
+    wait_kernel();
+    csr_expect(CSR_WARP_LIVE, 32'h0, "WARP_LIVE after the warp is done");
+  endtask
+
+  task automatic test_csr_trap();
+    logic [31:0] status;
+    int first_slot;
+    run_named("illegal");
+    first_slot = scoreboard.launch_slot[0];
+    csr_expect(CSR_TRAP_STATUS, 32'h21, "TRAP_STATUS after an illegal instruction");
+    csr_expect(CSR_TRAP_WARP, first_slot, "TRAP_WARP");
+    csr_expect(CSR_TRAP_PC, 32'd1, "TRAP_PC");
+
+    // a second trap sets overflow and keeps the record
+    run_named("overflow", 1'b0);
+    csr_expect(CSR_TRAP_STATUS, 32'h23, "TRAP_STATUS after a second trap");
+    csr_expect(CSR_TRAP_WARP, first_slot, "TRAP_WARP after a second trap");
+    csr_expect(CSR_TRAP_PC, 32'd1, "TRAP_PC after a second trap");
+
+    // irq follows IRQ_ENABLE
+    @(negedge clk);
+    if (irq !== 1'b1) gzws_tb_log::error("irq low with a trap pending");
+    csr_write(CSR_IRQ_ENABLE, 32'h2);
+    @(negedge clk);
+    if (irq !== 1'b0) gzws_tb_log::error("irq high with traps disabled");
+    csr_write(CSR_IRQ_ENABLE, 32'h3);
+    @(negedge clk);
+    if (irq !== 1'b1) gzws_tb_log::error("irq low with traps enabled again");
+    csr_write(CSR_TRAP_STATUS, 32'h3);
+    csr_read(CSR_TRAP_STATUS, status);
+    if (status[1:0] != 2'b00)
+      gzws_tb_log::error($sformatf("TRAP_STATUS reads %h after clearing", status));
+    @(negedge clk);
+    if (irq !== 1'b0) gzws_tb_log::error("irq high after the trap is cleared");
+
+    // a fresh trap is recorded after the clear
+    run_named("overflow", 1'b0);
+    csr_read(CSR_TRAP_STATUS, status);
+    if (status[1:0] != 2'b01 || status[5:4] != TRAP_STACK_OVERFLOW)
+      gzws_tb_log::error($sformatf("TRAP_STATUS reads %h after an overflow trap", status));
+  endtask
+
+  // resets
+  task automatic test_reset_alone();
+    logic [31:0] data;
+    apply_reset(6);
+
+    // transfers offered during reset must not be taken
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    models_on = 1'b0;
+    launch_valid = 1'b1;
+    launch_beat = gzws_tb_launch::header(0, 8, 0, 1, 1'b1);
+    apb_psel = 1'b1;
+    apb_paddr = CSR_ID;
+    repeat (2) @(posedge clk);
+    #1;
+    apb_penable = 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+    launch_valid = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    fetch.reset();
+    foreach (unit_models[unit]) unit_models[unit].reset();
+    launcher.reset();
+    rst_n = 1'b1;
+    models_on = 1'b1;
+    wait_cycles(4);
+    if (launcher.headers_taken != 0 || scoreboard.next_start != 0)
+      gzws_tb_log::error("a launch beat offered in reset was taken");
+    csr_read(CSR_ID, data);
+    if (data != ID_VALUE) gzws_tb_log::error($sformatf("ID reads %h after reset", data));
+    run_named("basic");
+  endtask
+
+  task automatic test_reset_first_cycle();
+    logic [31:0] data;
+    logic error;
+    string lines[$];
+    bit ready_first;
+    bit ready_second;
+    kernel_lines("basic", lines);
+    if (!prepare_kernel("basic", lines)) return;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    models_on = 1'b0;
+    launch_valid = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    fetch.reset();
+    foreach (unit_models[unit]) unit_models[unit].reset();
+    launcher.reset();
+    void'(start_kernel());
+    launcher.no_gap = 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    models_on = 1'b1;
+    fork
+      apb_transfer(1'b0, CSR_ID, '0, data, error, 1'b1);
+      begin
+        @(negedge clk);
+        ready_first = launch_valid && launch_ready;
+        if (!launch_valid) gzws_tb_log::error("launch beat not presented in the first cycle");
+        @(negedge clk);
+        ready_second = launch_valid && launch_ready;
+      end
+    join
+    if (ready_first) gzws_tb_log::error("launch beat taken in the first cycle after reset");
+    if (!ready_second) gzws_tb_log::error("launch beat not taken in the second cycle after reset");
+    if (error || data != ID_VALUE)
+      gzws_tb_log::error($sformatf("APB read in the first cycle: %h, pslverr %b", data, error));
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h0);
+    report_figures();
+  endtask
+
+  task automatic test_reset_traffic();
+    string lines[$];
+    kernel_lines("branchy", lines);
+    lines.push_back(".knob reset_at 150");
+    run_kernel("branchy", lines);
+  endtask
+
+  task automatic run_test();
+    string path;
+    case (test_name)
+      "kernel": begin
+        if (!$value$plusargs("kernel=%s", path)) gzws_tb_log::error("+kernel=PATH is missing");
+        else run_kernel(path, '{});
+      end
+      "basic": run_named("basic");
+      "branchy": run_named("branchy");
+      "err_dead_warp": test_err_dead_warp();
+      "err_no_entry": test_err_no_entry();
+      "err_idle_record": test_err_idle_record();
+      "err_bad_header": test_err_bad_header();
+      "err_group_full": test_err_group_full();
+      "err_beat_order": test_err_beat_order();
+      "err_interleaved": test_err_interleaved();
+      "csr_basic": test_csr_basic();
+      "csr_counters": test_csr_counters();
+      "csr_trap": test_csr_trap();
+      "reset_alone": test_reset_alone();
+      "reset_first_cycle": test_reset_first_cycle();
+      "reset_traffic": test_reset_traffic();
+      default: gzws_tb_log::error({"unknown test ", test_name});
+    endcase
+  endtask
+
+  // a bound assertion stops the simulation before the test can report
+  final begin
+    if (!test_reported) $display("FAIL: simulation stopped before the test ended");
+  end
+
+  initial begin
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "kernel";
+    // diagnosis only: lets the model checks run past a failing bound assertion
+    if ($test$plusargs("assert_off")) $assertoff;
+    random = new(longint'(seed));
+    fetch  = new(random);
+    foreach (unit_models[unit]) unit_models[unit] = new(unit, random);
+    launcher = new(random);
+    kernel = new(seed);
+    scoreboard = new(kernel.model);
+    watchdog_limit = 200000;
+    models_on = 1'b0;
+    rst_n = 1'b0;
+    ready_low_cycles = 0;
+    gzws_tb_log::cycle = 0;
+    gzws_tb_log::error_count = 0;
+    apply_reset(5);
+    run_test();
+    test_reported = 1'b1;
+    if (gzws_tb_log::error_count == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %s (%0d errors)", gzws_tb_log::first_error, gzws_tb_log::error_count);
+      $fatal(1, "test %s seed %0d failed", test_name, seed);
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
