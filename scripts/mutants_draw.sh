@@ -59,6 +59,10 @@ test_for() {
   unit=${unit#gzws_}
   case $unit in
     collector | bank_arbiter | regfile) unit=operand ;;
+    csr)
+      echo csr_basic
+      return
+      ;;
   esac
   if [ -d "dv/units/$unit" ]; then
     echo "$unit"
