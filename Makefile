@@ -24,6 +24,13 @@ TOP_ENTRIES := $(shell awk '/^[[:space:]]*(\#|$$)/ { next } \
 	  if (count[$$1] > 1) key = key "-" seed (build == "r" ? "" : "-" build); \
 	  print key ":" $$1 ":" seed ":" build }' \
 	dv/tests/tests.list dv/tests/tests.list 2>/dev/null)
+# kernels.list holds a kernel name per line, then an optional seed and build
+KERNEL_ENTRIES := $(shell awk '/^[[:space:]]*(\#|$$)/ { next } \
+	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3); \
+	  key = $$1 (build == "r" ? "" : "-" build); \
+	  print key ":kernel/" $$1 ":" seed ":" build }' \
+	dv/tests/kernels.list 2>/dev/null)
+TOP_ENTRIES += $(KERNEL_ENTRIES)
 entry_field = $(word $(2),$(subst :, ,$(1)))
 TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
@@ -48,8 +55,10 @@ lint:
 	done
 
 # Only memory_collect of the memory passes is run, because memory_dff takes tens
-# of minutes on the flattened design. read_slang ties an undriven bit to x, so
-# every x constant left after proc is turned into an $anyseq cell and counted.
+# of minutes on the flattened design. A net that nothing drives is reported by
+# check here when it is a wire, and by Verilator's UNDRIVEN warning in lint when it
+# is a variable, because read_slang ties such bits to a constant x that check
+# cannot tell from the x of an automatic loop variable.
 elab:
 	@mkdir -p build/elab
 	@set -e; for build in $(BUILDS); do \
@@ -61,11 +70,6 @@ elab:
 	    memory_collect; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert; \
-	    opt_clean; \
-	    setundef -anyseq; \
-	    opt_clean; \
-	    select -assert-none t:\$$anyseq %co w:* %i; \
-	    select -assert-none t:\$$anyseq; \
 	    select -assert-any t:\$$mem_v2" \
 	  || { echo "elab failed for build $$build, see build/elab/$$build.log"; exit 1; }; \
 	done

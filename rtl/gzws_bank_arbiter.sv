@@ -55,6 +55,7 @@ module gzws_bank_arbiter
   lanes_t [NUM_SLICES-1:0] slice_lanes;
   candidates_t [NUM_CANDIDATES-1:0] beaten_by;
   lanes_t [NUM_CANDIDATES-1:0] candidate_lanes;
+  candidates_t [NUM_LANES-1:0] lane_candidates;
   candidates_t [NUM_SLICES-1:0][NUM_BANKS-1:0] request;
   candidates_t [NUM_SLICES-1:0][NUM_BANKS-1:0] request_urgent;
   candidates_t [NUM_SLICES-1:0][NUM_BANKS-1:0] blocked;
@@ -226,6 +227,15 @@ module gzws_bank_arbiter
               arbiter_collector_new_bank[slice][source] == bank[BANK_W-1:0];
           request_urgent[slice][bank][OLD_CANDIDATES+source] = 1'b0;
         end
+      end
+    end
+  end
+
+  // reads that a write of this cycle pushes back, kept apart from the urgent flags,
+  // which the writeback unit reads before it chooses its writes
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
         for (int candidate = 0; candidate < NUM_CANDIDATES; candidate++) begin
           blocked[slice][bank][candidate] =
               (write_lanes[bank] & candidate_lanes[candidate] & slice_lanes[slice]) != '0;
@@ -312,21 +322,35 @@ module gzws_bank_arbiter
   // bank ports, an unaccepted sub-warp may still read, because gating that with ready
   // would put the dispatch take on the RAM enable path; its data is never captured
   always_comb begin
-    operand_writeback_bank_urgent = '0;
-    arbiter_regfile_read_enable   = '0;
-    arbiter_regfile_read_address  = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int candidate = 0; candidate < NUM_CANDIDATES; candidate++) begin
+        lane_candidates[lane][candidate] = candidate_lanes[candidate][lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        operand_writeback_bank_urgent[lane][bank] =
+            (request_urgent[slice_of(lane)][bank] & lane_candidates[lane]) != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        arbiter_regfile_read_enable[lane][bank] =
+            (grant[slice_of(lane)][bank] & lane_candidates[lane]) != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    arbiter_regfile_read_address = '0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        for (int candidate = 0; candidate < NUM_CANDIDATES; candidate++) begin
-          for (int lane = 0; lane < NUM_LANES; lane++) begin
-            if (slice_of(lane) == slice) begin
-              operand_writeback_bank_urgent[lane][bank] |=
-                  request_urgent[slice][bank][candidate] && candidate_lanes[candidate][lane];
-              arbiter_regfile_read_enable[lane][bank] |=
-                  grant[slice][bank][candidate] && candidate_lanes[candidate][lane];
-            end
-          end
-        end
         for (int collector = 0; collector < NUM_COLLECTORS; collector++) begin
           for (int source = 0; source < NUM_SOURCES; source++) begin
             if (pick[slice][bank][collector*NUM_SOURCES+source]) begin

@@ -20,9 +20,16 @@ if [ "$(cat "$sim_dir/built" 2>/dev/null)" != ok ]; then
   exit 0
 fi
 
+# a kernel runs under the testbench's kernel test
+if [[ $name == kernel/* ]]; then
+  test_args=(+test=kernel +kernel=dv/tests/cases/"${name#kernel/}".s)
+else
+  test_args=(+test="$name")
+fi
+
 timeout "${TEST_TIMEOUT:-900}" "$sim_dir/sim" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +test="$name" +seed="$seed" > "$log" 2>&1 < /dev/null
+  "${test_args[@]}" +seed="$seed" > "$log" 2>&1 < /dev/null
 status=$?
 
 if [ "$status" -eq 124 ]; then

@@ -52,8 +52,11 @@ for unit in "${units[@]}"; do
   [ -f "$checker" ] && checkers+=("$checker")
 done
 
+# the generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
+# compiled without optimization, which builds in minutes and still runs the suite quickly
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" \
+  -MAKEFLAGS "OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module "$top" --Mdir "$out" -o sim \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo ok > "$out/built"

@@ -101,6 +101,13 @@ module tb_gzws_top;
   dispatch_t [NUM_EXEC_UNITS-1:0] dispatch_held;
   int ready_low_cycles;
 
+  // reset falls after time zero, so the asynchronous reset sees an edge from random state
+  initial begin
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -1067,7 +1074,6 @@ module tb_gzws_top;
     scoreboard = new(kernel.model);
     watchdog_limit = 200000;
     models_on = 1'b0;
-    rst_n = 1'b0;
     ready_low_cycles = 0;
     gzws_tb_log::cycle = 0;
     gzws_tb_log::error_count = 0;

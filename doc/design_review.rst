@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed twice before design by reviewers who had only the
+requirements and the plan. The table keeps every fault they could show, with
+the fix taken and the test or run that covers it. Test names are kernels in
+``dv/tests/cases`` (run by ``make test``), testbench tests in
+``dv/tests/tests.list``, unit testbenches in ``dv/units`` and checker
+assertions in ``dv/checkers``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR1
+     - Eligibility is registered, so picks by different warps in consecutive
+       cycles see the same credits and queue space. Three full-mask ALU picks
+       reserve 12 of 8 credits and a third instruction is written into a full
+       two-entry queue and lost, which hangs its warp.
+     - serious
+     - The scheduler holds the unit credit counters and the former-queue
+       occupancy, checks them live in the pick cycle and charges them in the
+       same cycle. The queue has four entries.
+     - ``credit_exhaust``; scheduler checker (credits within limits, queue
+       never above its depth)
+   * - DR2
+     - Eight credits against a credit loop of about k + 8 + L cycles cap
+       full-mask issue at 0.67, and at ROWS = 16 a full warp never issues.
+     - serious
+     - Credits are 32 for the ALU, MUL and SFU and 128 for the LSU, and an
+       elaboration check requires each to be at least ROWS.
+     - ``perf_issue_full``, ``perf_issue_row``; elaboration check in
+       ``gzws_scheduler`` (the ROWS = 16 build is part of the parameter sweep,
+       not run yet)
+   * - DR3
+     - A loop's back-edge branch is still out when its fall-through reaches
+       the buffer head. Popping then loses the threads that left the loop in
+       earlier iterations.
+     - serious
+     - A pop starts only for a warp with no branch, pop or redirect pending.
+     - ``loop_divergent_exit``, ``sm3_hash``; reconvergence testbench
+   * - DR4
+     - A store waits on a bank while a later load of the same warp completes
+       first and is dispatched first, so it reads stale memory.
+     - serious
+     - Only the oldest undispatched LSU sub-warp of each warp may be
+       dispatched.
+     - ``store_load_conflict``; dispatch checker (LSU order per warp)
+   * - DR5
+     - A warp reaches BAR with a store still in a collector, the barrier
+       opens and another warp loads stale data.
+     - serious
+     - A warp counts as arrived only after it has drained.
+     - ``barrier_half_exited``; reconvergence testbench
+   * - DR6
+     - With fetch groups of one or two warps and the two-cycle rule, the
+       active group issues at most every third cycle and never switches, so
+       a ready warp in another group waits without bound.
+     - serious
+     - The active group sets priority only, the pick falls to other groups
+       when it has no eligible warp, and the group moves when an outside warp
+       has waited GROUP_WAIT_LIMIT cycles.
+     - build C runs of the test suite (group size 4); sizes 1 and 2 and the
+       bound-on-waiting proof are not run yet
+   * - DR7
+     - Records of a destination-less ALU instruction look like branch
+       outcomes and resolve a pending branch on the wrong threads.
+     - serious
+     - The tag carries a branch bit and only branch records are merged.
+     - ``nodest_before_branch``
+   * - DR8
+     - A trapped or exited warp's buffer and an in-flight instruction survive
+       into the next launch of its slot.
+     - serious
+     - A trap sends STOP and flushes, STOP drops unpresented credits and later
+       instructions until START, and a launch clears every per-warp flag.
+     - ``relaunch``, ``exit_in_flight``; reconvergence testbench
+   * - DR9
+     - Two workgroups of three warps launched interleaved on four slots reach
+       BAR with two of three arrived each and no slot ever frees.
+     - serious
+     - The first header of a workgroup reserves slots for the whole
+       workgroup, and bad sizes are protocol errors.
+     - ``launch_interleave``, ``err_bad_header``
+   * - DR10
+     - A duplicated record is accepted while its warp has other sub-warps
+       outstanding, so counts drop early.
+     - minor
+     - Not detected, because it is a unit-model protocol violation. The
+       specification states it.
+     - none
+   * - DR11
+     - With ROWS = 1 a row field declared as [clog2(ROWS)-1:0] is two bits
+       wide and shifts record layouts.
+     - minor
+     - Row fields are at least one bit wide and tied to zero.
+     - lint of the ROWS = 1 build is part of the parameter sweep, not run yet
+   * - DR12
+     - A ready that is low in reset yet accepts a launch in the first cycle
+       after reset needs a combinational gate with rst_n.
+     - minor
+     - Ready comes from a flop reset to zero and rises at the first edge after
+       reset, so a first-cycle access waits one cycle.
+     - ``reset_first_cycle``
+   * - DR13
+     - The issue-rate budget left out bank conflicts, which raise collector
+       occupancy to about 3.8 cycles.
+     - minor
+     - Budget corrected.
+     - ``perf_issue_full``, ``perf_issue_row``; operand-path testbench
+   * - DR14
+     - With two banks per lane a two-source stream needs three accesses on
+       two single-port banks, so 0.9 is out of reach.
+     - minor
+     - Targets are measured on the shipped builds and the sweep reports the
+       two-bank figure.
+     - parameter sweep, not run yet
+   * - DR15
+     - A popped entry below the base could match a stale rpc, because the
+       stack word had no value for "no rpc".
+     - minor
+     - The all-ones PC means no rpc.
+     - ``base_reconverge``; reconvergence testbench
+   * - DR16
+     - Workgroup A has five of ten warps launched when B's first header
+       arrives and waits for slots. A's remaining headers are queued behind
+       B's on the port and A's warps wait at BAR, so neither moves.
+     - serious
+     - Headers of one workgroup must be consecutive. A header of another
+       workgroup while one is partly launched is dropped with its register
+       beats and sets LAUNCH_INTERLEAVED.
+     - ``err_interleaved``, ``launch_interleave``
+   * - DR17
+     - In variant C a record writes a different bank in each lane and must win
+       all of them in one cycle, so one urgent read in any lane refuses the
+       whole record and packed sub-warps settle near 0.7 per cycle.
+     - serious
+     - Variant C is to queue writebacks per lane and release the scoreboard
+       count after the record's last lane. Not built yet, so records are still
+       accepted whole.
+     - figures with scattered masks on build C, not written yet
+   * - DR18
+     - Fifteen one-row warps keep taking single SFU credits as they return,
+       so a full warp that needs four at once never issues.
+     - serious
+     - After CREDIT_WAIT_LIMIT cycles refused for credits, the unit is
+       reserved for the oldest such warp until it issues.
+     - ``sfu_starvation``; scheduler checker (a reserved unit is picked only
+       by its waiter)
+   * - DR19
+     - Freeing a collector only in the cycle after dispatch leaves about 14 %
+       of cycles with no collector ready, about 0.86 sub-warps per cycle with
+       four collectors.
+     - serious
+     - A collector taken by dispatch is allocated again in the same cycle.
+       The take decision uses registered dispatch-queue state only.
+     - ``perf_issue_full``, ``perf_issue_row``; operand-path testbench
