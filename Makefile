@@ -36,7 +36,7 @@ TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab test test-results synth pnr mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-results coverage coverage-results formal synth pnr mutants mutants-ci clean FORCE
 
 all: lint test elab
 
@@ -75,10 +75,10 @@ elab:
 	done
 
 # testbench binaries, one per unit and one per shipped build
-build/sim/unit-%/built: $(RTL_FILES) $(DV_FILES)
+build/sim/unit-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $* $(BUILD)
 
-build/sim/top-%/built: $(RTL_FILES) $(DV_FILES)
+build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
 
 $(foreach unit,$(UNIT_TESTS),$(eval \
@@ -104,6 +104,49 @@ test:
 	@scripts/test_summary.sh $(TESTS)
 
 test-results: $(RESULTS)
+
+# line and branch coverage of build R, built and run apart under build/coverage
+COVERAGE_ENTRIES := $(foreach entry,$(TOP_ENTRIES),$(if $(filter r,$(call entry_field,$(entry),4)),$(entry)))
+COVERAGE_TESTS := $(UNIT_TESTS) $(foreach entry,$(COVERAGE_ENTRIES),$(call entry_field,$(entry),1))
+
+build/coverage/sim/unit-%/built: $(RTL_FILES) $(DV_FILES)
+	@SIM_COVERAGE=1 SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $* r
+
+build/coverage/sim/top-r/built: $(RTL_FILES) $(DV_FILES)
+	@SIM_COVERAGE=1 SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top r
+
+$(foreach unit,$(UNIT_TESTS),$(eval \
+  build/coverage/test/$(unit).result: build/coverage/sim/unit-$(unit)/built FORCE ; \
+	@SIM_COVERAGE=1 TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(unit) $(unit) \
+	  build/coverage/sim/unit-$(unit) 1))
+
+$(foreach entry,$(COVERAGE_ENTRIES),$(eval \
+  build/coverage/test/$(call entry_field,$(entry),1).result: build/coverage/sim/top-r/built FORCE ; \
+	@SIM_COVERAGE=1 TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call entry_field,$(entry),1) \
+	  $(call entry_field,$(entry),2) build/coverage/sim/top-r $(call entry_field,$(entry),3)))
+
+coverage:
+	@rm -rf build/coverage/test build/coverage/data build/coverage/report
+	@$(MAKE) --no-print-directory coverage-results
+	@scripts/coverage_report.sh $(COVERAGE_TESTS)
+
+coverage-results: $(addprefix build/coverage/test/,$(addsuffix .result,$(COVERAGE_TESTS)))
+
+# every task of every .sby file must pass, so a failed, undecided or broken task fails the target
+FORMAL_RUNS := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
+	@mkdir -p build/formal
+	@set -e; for file in $(FORMAL_RUNS); do \
+	  name=$$(basename $$file .sby); \
+	  echo "sby $$name"; \
+	  if ! sby -f --prefix build/formal/$$name $$file > build/formal/$$name.log 2>&1 || \
+	      grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$$name.log; then \
+	    echo "formal failed for $$name, see build/formal/$$name.log"; exit 1; \
+	  fi; \
+	  grep -E 'summary|DONE' build/formal/$$name.log | sed 's/^.*\] /  /'; \
+	done
 
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \

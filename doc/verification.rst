@@ -266,8 +266,60 @@ expected ``ERROR`` bit is set, that ``irq`` is raised, and that writing the bit
 with one clears it and lowers ``irq``.
 
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
-``name seed`` per line. ``dv/tests/kernels.list`` holds one kernel name and
-seed per line.
+``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
+per line. A third field ``c`` runs the entry on build C. Tests expected to fail
+are listed with a reason in ``dv/tests/known_failing.list``, which is empty.
+
+Kernels
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kernel
+     - Purpose
+   * - ``alu_opcodes``, ``unit_opcodes``, ``branch_conditions``
+     - every ALU, MUL, SFU and LSU opcode and every branch condition
+   * - ``raw_chains``, ``war_waw``
+     - read-after-write chains, and writes right after reads of the same
+       register
+   * - ``nodest_before_branch``
+     - destination-less ALU results just before a branch (DR7)
+   * - ``if_else``, ``uniform_in_divergent``
+     - divergence, and uniform branches inside a divergent path
+   * - ``nest_full_stack``, ``nest_overflow``
+     - nesting to exactly ``STACK_DEPTH`` entries, and one push past it
+   * - ``loop_divergent_exit``
+     - threads leaving a loop in different iterations (DR3)
+   * - ``base_reconverge``
+     - reconvergence to the base entry, then a PC equal to the old rpc (DR15)
+   * - ``exit_in_flight``, ``relaunch``
+     - exit with sub-warps still in flight, and relaunch into a slot after an
+       exit and after a trap with an instruction still in the fetch model (DR8)
+   * - ``store_load_conflict``
+     - a store and a later load of one address with the store's reads delayed
+       by bank conflicts (DR4)
+   * - ``quarter_warps``
+     - warps of 16 of 64 threads and early exits
+   * - ``launch_interleave``, ``barrier_half_exited``
+     - interleaved workgroup headers (DR9, DR16), and a barrier after half the
+       workgroup has exited, with stores read by other warps after it (DR5)
+   * - ``credit_exhaust``, ``sfu_starvation``
+     - ALU credits exhausted with dispatch stalled (DR1), and a full warp among
+       one-row warps on a slow SFU (DR18)
+   * - ``random_dense``, ``random_mixed``, ``random_slow_units``, ``random_reset``
+     - random code on fixed seeds, dense bank traffic, slow units, reset
+   * - ``perf_issue_full``, ``perf_issue_row``, ``perf_slot_use``
+     - the three performance figures of the specification
+   * - ``sm3_hash``
+     - every thread hashes its own message of one to four blocks with SM3, with
+       padding, so the block loop diverges
+
+The SM3 kernel follows the SM3 algorithm introduction (sections 2 and 3) and
+GB/T 32905-2016. ``scripts/gen_sm3_fixtures.sh`` writes the messages, their
+lengths and the expected digests into ``dv/tests/fixtures``. The digests come
+from ``openssl dgst -sm3``. Lengths sit at byte address 0x1000, messages at
+0x10000, per-thread scratch at 0x20000 and digests at 0x40000.
 
 Build and run
 -------------
@@ -295,6 +347,49 @@ can run on. No listed test uses it.
 
 Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench reads
 every size from ``gzws_pkg``, so the same sources run on both builds.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys and
+fails on any task that does not pass, including an undecided or timed-out one.
+The harnesses are built at the reduced size of ``dv/formal/sizes.f``: 4 warps
+of 8 threads on 4 lanes, 2 banks, 2 collectors, 16 registers and a stack depth
+of 8. Each property is asserted twice on the same condition signals of
+``gzws_formal_props_checker``: as an immediate assertion in the harness for the
+proof, and as concurrent SVA in the checker, which is bound into ``gzws_top`` in
+every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Result
+   * - every active thread is emitted exactly once, in exactly *k* sub-warps
+       (variants R and C)
+     - ``gzws_former_formal``
+     - bounded, 13 cycles
+   * - no pick or issue with a pending write on a source or destination
+     - ``gzws_hazard_formal``
+     - bounded, 9 cycles
+   * - no allocation with a source owed by an earlier instruction
+     - ``gzws_hazard_formal``
+     - bounded, 9 cycles, a depth at which no dependent pair reaches a
+       collector, so this property is not yet exercised
+
+The hazard harness assumes that a buffer head is held until it is popped or
+flushed, that masks are never empty and *k* is their count of non-empty rows,
+that releases come only for issued and unreleased writes, at most one per
+register per cycle, and that credits return only while charged. Launch and
+records without a write are tied off.
+
+Mutants
+-------
+
+The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line
+faults, each applied to a copy of the tree and run against the test named in
+its row. ``dv/mutants/README.md`` describes the draw and the run.
 
 Limits
 ------

@@ -1,18 +1,25 @@
 #!/usr/bin/env bash
 # usage: sim_build.sh unit NAME BUILD | top BUILD
+# SIM_COVERAGE=1 builds with line and user coverage into build/coverage/sim
 set -uo pipefail
 
 kind=$1
 name=$2
 build=${3:-$2}
 file_list=rtl/gzws_$build.f
+sim_root=build/sim
+coverage=()
+if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+  sim_root=build/coverage/sim
+  coverage=(--coverage-line --coverage-user)
+fi
 if [ "$kind" = unit ]; then
-  out=build/sim/unit-$name
+  out=$sim_root/unit-$name
   top=tb_gzws_$name
   tb_files=(dv/units/"$name"/*.sv)
   design=(rtl/gzws_pkg.sv -y rtl --libext .sv)
 else
-  out=build/sim/top-$build
+  out=$sim_root/top-$build
   top=tb_gzws_top
   tb_files=(dv/model/*.sv dv/tb/*.sv)
   design=()
@@ -52,12 +59,15 @@ for unit in "${units[@]}"; do
   [ -f "$checker" ] && checkers+=("$checker")
 done
 
+# checkers bound to the top level itself
+[ "$kind" = top ] && checkers+=(dv/checkers/gzws_formal_props_checker.sv)
+
 # the generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
 # compiled without optimization, which builds in minutes and still runs the suite quickly
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" \
   -MAKEFLAGS "OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --top-module "$top" --Mdir "$out" -o sim \
+  --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo ok > "$out/built"
 else
