@@ -111,6 +111,15 @@ the writeback ports draining, and the wait bound keeps a read from starving
 behind a stream of writes. In variant R every lane of a sub-warp reads the same
 bank, so one arbiter per bank serves all lanes.
 
+In variant C the rows differ by lane, so arbitration is per lane and per bank
+and an operand completes lane by lane. A writeback record is still accepted
+only when every valid lane wins its bank in the same cycle. With packed
+sub-warps whose lanes carry different rows, one urgent read in any lane then
+refuses the whole record, and a launch register write, which takes only banks
+that no record wants, can wait for a long time. Per-lane write queues, with the
+scoreboard count released after the record's last lane, remove both effects
+and are not built yet.
+
 Hazards
 -------
 

@@ -321,6 +321,123 @@ lengths and the expected digests into ``dv/tests/fixtures``. The digests come
 from ``openssl dgst -sm3``. Lengths sit at byte address 0x1000, messages at
 0x10000, per-thread scratch at 0x20000 and digests at 0x40000.
 
+Cover points
+------------
+
+The test plan's cover points are ``cover property`` statements in the bound
+checkers, each clocked and disabled in reset. ``make coverage`` builds with
+``--coverage-user``, merges the counts of every run by checker and label, and
+lists each point with its count and the first runs that hit it. The count is
+the number of cycles in which the condition held, summed over all instances.
+The target is that every point is hit, and the report ends with
+``FIGURE cover_points=HIT/TOTAL target=all`` and ``MET`` or ``MISSED``, after a
+list of the points that were missed. Coverage is collected on build R only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 36 22
+
+   * - Name
+     - Checker
+     - What it shows
+     - Hit by
+   * - ``c_read_meets_write``
+     - ``gzws_operand_checker``
+     - a collector read is pending on a bank that a writeback writes in the
+       same cycle
+     - ``store_load_conflict``, ``operand``
+   * - ``c_read_wait_bound``
+     - ``gzws_operand_checker``
+     - a read has waited ``READ_WAIT_MAX`` cycles and is marked urgent
+     - ``store_load_conflict``, ``operand``
+   * - ``c_urgent_read_holds_write``
+     - ``gzws_writeback_checker``
+     - a record write is refused because an urgent read holds one of its banks
+     - ``store_load_conflict``, ``perf_issue_row``
+   * - ``c_alloc_on_take``
+     - ``gzws_operand_checker``
+     - a collector is allocated in the cycle in which dispatch takes it (DR19)
+     - ``perf_issue_full``, ``operand``
+   * - ``c_single_lane_subwarp``
+     - ``gzws_operand_checker``
+     - a sub-warp with exactly one valid lane is allocated
+     - ``quarter_warps``, ``loop_divergent_exit``
+   * - ``c_lsu_held_for_older``
+     - ``gzws_dispatch_checker``
+     - a complete LSU collector waits behind an older, incomplete LSU
+       collector of the same warp (DR4)
+     - ``store_load_conflict``
+   * - ``c_credit_refused``
+     - ``gzws_scheduler_checker``
+     - an eligible warp is refused for lack of unit credits (DR1)
+     - ``credit_exhaust``
+   * - ``c_former_queue_full``
+     - ``gzws_scheduler_checker``
+     - the former queue holds ``FORMER_QUEUE_DEPTH`` instructions (DR1)
+     - ``credit_exhaust``
+   * - ``c_reserve_holds_other``
+     - ``gzws_scheduler_checker``
+     - a warp with enough credits is refused because its unit is reserved for
+       another warp (DR18)
+     - ``credit_exhaust``, ``perf_issue_full``
+   * - ``c_reserve_served``
+     - ``gzws_scheduler_checker``
+     - the warp holding a reservation is picked (DR18)
+     - ``credit_exhaust``, ``perf_issue_full``
+   * - ``c_header_interleaved``
+     - ``gzws_launch_checker``
+     - a header of another workgroup is dropped while one is partly launched
+       (DR16)
+     - ``err_interleaved``, ``launch_interleave``
+   * - ``c_header_waits_for_slots``
+     - ``gzws_launch_checker``
+     - the first header of a workgroup waits on the port for free slots (DR9)
+     - ``launch_interleave``
+   * - ``c_stack_full``
+     - ``gzws_reconv_checker``
+     - a stack holds ``STACK_DEPTH`` entries
+     - ``nest_full_stack``, ``reconv``
+   * - ``c_overflow_trap``
+     - ``gzws_reconv_checker``
+     - a stack-overflow trap is reported
+     - ``nest_overflow``, ``csr_trap``
+   * - ``c_uniform_taken``
+     - ``gzws_reconv_checker``
+     - a branch resolves with every active thread taken, so nothing is pushed
+     - ``uniform_in_divergent``, ``reconv``
+   * - ``c_pop_deferred``
+     - ``gzws_reconv_checker``
+     - the buffer head is at the top rpc while a branch of the warp is still
+       pending, so the pop waits (DR3)
+     - ``loop_divergent_exit``, ``reconv``
+   * - ``c_barrier_wait_undrained``
+     - ``gzws_reconv_checker``
+     - a warp waits at a barrier before its own sub-warps have drained (DR5)
+     - ``barrier_half_exited``
+   * - ``c_barrier_counts_exited``
+     - ``gzws_reconv_checker``
+     - a barrier opens with at least one completed warp of the workgroup
+       counted
+     - ``barrier_half_exited``, ``reconv``
+   * - ``c_done_after_exit_in_collectors``
+     - ``gzws_top_checker``
+     - a warp completes that still had sub-warps in collectors when it
+       issued its EXIT
+     - ``exit_in_flight``
+   * - ``c_nodest_record_in_branch``
+     - ``gzws_top_checker``
+     - a destination-less ALU record arrives while branch records of the same
+       warp are still owed (DR7)
+     - ``nodest_before_branch``
+
+The completed-warp count of ``c_barrier_counts_exited`` and the owed branch
+records of ``c_nodest_record_in_branch`` are kept by the checkers themselves,
+not read from the design. ``sfu_starvation`` never runs short of unit credits,
+so it hits neither ``c_credit_refused`` nor the reservation points, which are
+reached by ``credit_exhaust`` and the performance kernels instead. The build C
+entries of the test list are not part of the coverage run, and the
+single-lane case of variant C is not counted.
+
 Build and run
 -------------
 
@@ -347,6 +464,16 @@ can run on. No listed test uses it.
 
 Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench reads
 every size from ``gzws_pkg``, so the same sources run on both builds.
+
+Planned tests
+~~~~~~~~~~~~~
+
+* Issue-rate and collect-latency figures on build C with scattered masks (one
+  surviving thread per lane in random rows), which load writeback with records
+  whose lanes need different banks.
+* The parameter sweep: ROWS = 1 (``WARP_WIDTH`` = ``NUM_LANES`` = 32), ROWS = 16,
+  two banks per lane (where the issue rate is bounded at 0.67 and is reported,
+  not checked), and fetch-group sizes 1 and 2.
 
 Formal proofs
 -------------

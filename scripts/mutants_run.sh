@@ -42,6 +42,20 @@ run_one() {
   rm -rf "$dir"
 }
 
+# a survivor with an eqy script in dv/mutants/eqy is checked for equivalence with the
+# original, which eqy reads from rtl/ while the mutated file is its gate
+prove_equivalent() {
+  local id=$1 file=$2 line=$3 new=$4 dir=build/mutants/eqy/$1
+  [ -f "dv/mutants/eqy/$id.eqy" ] || return 1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  NEW="$new" awk -v line="$line" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$file" > "$dir/gate.sv"
+  cp "dv/mutants/eqy/$id.eqy" "$dir/"
+  (cd "$dir" && timeout "$MUTANT_TIMEOUT" eqy -f "$id.eqy" > eqy.log 2>&1) &&
+    grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
+}
+
 ci=false
 if [ "${1:-}" = --ci ]; then
   ci=true
@@ -109,7 +123,9 @@ while IFS=$'\t' read -r id file line old new test; do
     killed) killed=$((killed + 1)) ;;
     survived)
       survived=$((survived + 1))
-      if awk -F '\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waived" 2>/dev/null; then
+      if prove_equivalent "$id" "$file" "$line" "$new"; then
+        outcome="survived, proved equivalent by eqy"
+      elif awk -F '\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waived" 2>/dev/null; then
         outcome="survived, waived"
       else
         unwaived=$((unwaived + 1))

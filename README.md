@@ -73,9 +73,11 @@ make lint test elab
 and runs the unit testbenches and every test in `dv/tests/tests.list` and
 `dv/tests/kernels.list` and ends with a line `N passed, N failed`, and
 `make elab` reads both builds into Yosys and fails on any latch, combinational
-loop, undriven wire or multiply driven net. `make mutants` runs the mutant
-table, and `make synth` and `make pnr` run the flow (outside CI). CI runs
-`.ci/run`, which calls the test command and then `make mutants-ci`.
+loop, undriven wire or multiply driven net. `make formal` runs the SymbiYosys
+checks, `make coverage` reruns the build R suite with line and branch coverage,
+`make mutants` runs the mutant table, and `make synth` and `make pnr` run the
+flow (outside CI). CI runs `.ci/run`, which calls the test command and then
+`make formal coverage mutants`, in about 45 minutes on 8 cores.
 
 ## Measured results
 
