@@ -65,8 +65,9 @@ assertions in ``dv/checkers``.
      - The active group sets priority only, the pick falls to other groups
        when it has no eligible warp, and the group moves when an outside warp
        has waited GROUP_WAIT_LIMIT cycles.
-     - build C runs of the test suite (group size 4); sizes 1 and 2 and the
-       bound-on-waiting proof are not run yet
+     - build C runs of the test suite (group size 4) with a checker that the
+       active group moves only for an overdue warp or a stall; sizes 1 and 2
+       and the bound-on-waiting proof are not run yet
    * - DR7
      - Records of a destination-less ALU instruction look like branch
        outcomes and resolve a pending branch on the wrong threads.
@@ -150,8 +151,12 @@ assertions in ``dv/checkers``.
      - serious
      - After CREDIT_WAIT_LIMIT cycles refused for credits, the unit is
        reserved for the oldest such warp until it issues.
-     - ``sfu_starvation``; scheduler checker (a reserved unit is picked only
-       by its waiter)
+     - ``credit_exhaust`` and the performance and random kernels reach the
+       reservation (cover points ``c_reserve_holds_other`` and
+       ``c_reserve_served``); scheduler checkers (a reserved unit is picked
+       only by its waiter, a reservation only after ``CREDIT_WAIT_LIMIT``
+       refused cycles). ``sfu_starvation`` completes but never runs short of
+       credits, so it does not build the case as described
    * - DR19
      - Freeing a collector only in the cycle after dispatch leaves about 14 %
        of cycles with no collector ready, about 0.86 sub-warps per cycle with

@@ -48,7 +48,7 @@ verilator_coverage --write "$report/merged.dat" "${data[@]}" > "$report/merge.lo
 # A point is counted once per source position, so the instance path and the
 # parameter suffix of the module are dropped before the points are merged again.
 # Otherwise a point would be counted once per testbench and once per parameter set.
-awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" -v cover_out="$report/cover.txt" '
+awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
   BEGIN {
     while ((getline entry < exclusions) > 0) {
       if (entry ~ /^[[:space:]]*(#|$)/) continue
@@ -73,11 +73,7 @@ awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" -v cover_
     key = $0
     if (!match(key, /\001f\002[^\001\047]*/) || !match(key, /\001t\002[^\001\047]*/)) next
     kind = substr(key, RSTART + 3, RLENGTH - 3)
-    if (kind != "line" && kind != "branch") {
-      cover_total++
-      if ($NF + 0 > 0) cover_hit++
-      next
-    }
+    if (kind != "line" && kind != "branch") next
     match(key, /\001f\002[^\001\047]*/)
     file = substr(key, RSTART + 3, RLENGTH - 3)
     if (file !~ /^rtl\//) next
@@ -112,7 +108,6 @@ awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" -v cover_
         bad = 1
       }
     }
-    printf "%d %d\n", cover_hit, cover_total > cover_out
     exit bad
   }
 ' "$report/merged.dat" > "$report/rtl_points.dat" || fail "exclusions in $exclusions do not apply"
@@ -123,6 +118,31 @@ verilator_coverage --write "$report/rtl.dat" "$report/rtl_points.dat" > "$report
 verilator_coverage --annotate "$report/annotated" --annotate-min 1 --annotate-all \
   "$report/rtl.dat" > "$report/annotate.log" 2>&1 ||
   fail "verilator_coverage could not annotate, see $report/annotate.log"
+
+# cover points by checker module and label, summed over instances and runs
+cover_points_of() {
+  awk '
+    /^#/ || !match($0, /\001t\002[^\001\047]*/) { next }
+    {
+      kind = substr($0, RSTART + 3, RLENGTH - 3)
+      if (kind == "line" || kind == "branch") next
+      module = ""
+      if (match($0, /\001page\002[^\001\047]*/)) module = substr($0, RSTART + 6, RLENGTH - 6)
+      sub(/^v_[a-z]*\//, "", module)
+      cut = index(module, "__")
+      if (cut > 0) module = substr(module, 1, cut - 1)
+      label = ""
+      if (match($0, /\001o\002[^\001\047]*/)) label = substr($0, RSTART + 3, RLENGTH - 3)
+      count[module "." label] += $NF
+    }
+    END { for (name in count) print name, count[name] }' "$1" | sort
+}
+
+cover_points_of "$report/merged.dat" > "$report/cover_points.txt"
+for name in "$@"; do
+  [ -s "$data_dir/$name.dat" ] || continue
+  cover_points_of "$data_dir/$name.dat" | awk -v run="$name" '$2 > 0 { print $1, run }'
+done > "$report/cover_runs.txt"
 
 # hit and total of a type from verilator_coverage --report summary
 summary_of() {
@@ -186,6 +206,27 @@ echo "lines count the statement points of procedural code, so continuous assignm
 echo "branches count the if, else, case and ?: arms"
 echo
 
+echo "cover points, with the hit count and the first runs that hit each:"
+awk -v runs="$report/cover_runs.txt" '
+  BEGIN {
+    while ((getline entry < runs) > 0) {
+      split(entry, part, " ")
+      hits[part[1]]++
+      if (hits[part[1]] <= 3) list[part[1]] = list[part[1]] (hits[part[1]] > 1 ? " " : "") part[2]
+    }
+  }
+  {
+    more = hits[$1] > 3 ? sprintf(" and %d more", hits[$1] - 3) : ""
+    printf "  %-50s %9d  %s%s\n", $1, $2, list[$1], more
+  }' "$report/cover_points.txt"
+cover_total=$(wc -l < "$report/cover_points.txt")
+cover_hit=$(awk '$2 > 0' "$report/cover_points.txt" | wc -l)
+if [ "$cover_hit" -lt "$cover_total" ]; then
+  echo "cover points missed:"
+  awk '$2 == 0 { print "  " $1 }' "$report/cover_points.txt"
+fi
+echo
+
 figure() {
   awk -v name="$1" -v hit="$2" -v total="$3" -v target="$target" 'BEGIN {
     printf "FIGURE %s=%.1f%% target=%d%% %s\n", name, int(1000 * hit / total) / 10, target,
@@ -195,7 +236,6 @@ figure() {
 figure coverage_lines "$line_hit" "$line_total"
 figure coverage_branches "$branch_hit" "$branch_total"
 
-read -r cover_hit cover_total < "$report/cover.txt"
 if [ "$cover_total" -gt 0 ] && [ "$cover_hit" -eq "$cover_total" ]; then
   echo "FIGURE cover_points=$cover_hit/$cover_total target=all MET"
 else

@@ -55,8 +55,10 @@ else
 fi
 checkers=()
 for unit in "${units[@]}"; do
-  checker=dv/checkers/$(basename "$unit" .sv)_checker.sv
-  [ -f "$checker" ] && checkers+=("$checker")
+  for checker in dv/checkers/"$(basename "$unit" .sv)"_checker.sv \
+    dv/checkers/"$(basename "$unit" .sv)"_*_checker.sv; do
+    [ -f "$checker" ] && checkers+=("$checker")
+  done
 done
 
 # checkers bound to the top level itself

@@ -37,6 +37,7 @@ module gzws_dispatch_checker
   logic [NUM_EXEC_UNITS-1:0] unit_takes_one;
   logic [NUM_EXEC_UNITS-1:0] unit_took;
   logic older_consistent;
+  logic [NUM_COLLECTORS-1:0] lsu_held;
 
   // expected port order per unit
   dispatch_t expected_entries[NUM_EXEC_UNITS][MODEL_DEPTH];
@@ -119,6 +120,24 @@ module gzws_dispatch_checker
       end
       unit_takes_one[unit] = $onehot0(unit_take);
       unit_took[unit] = unit_take != '0;
+    end
+  end
+
+  // complete lsu collectors behind an incomplete older one of the same warp
+  always_comb begin
+    for (int collector = 0; collector < NUM_COLLECTORS; collector++) begin
+      lsu_held[collector] = 1'b0;
+      for (int other = 0; other < NUM_COLLECTORS; other++) begin
+        if (other != collector && operand_dispatch_busy[other] &&
+            !operand_dispatch_complete[other] && operand_dispatch_unit[other] == UNIT_LSU &&
+            operand_dispatch_busy[collector] && operand_dispatch_complete[collector] &&
+            operand_dispatch_unit[collector] == UNIT_LSU &&
+            operand_dispatch_subwarp[other].tag.warp ==
+            operand_dispatch_subwarp[collector].tag.warp &&
+            stamp_now[other] < stamp_now[collector]) begin
+          lsu_held[collector] = 1'b1;
+        end
+      end
     end
   end
 
@@ -214,6 +233,10 @@ module gzws_dispatch_checker
         dispatch_valid[unit] |-> dispatch_subwarp[unit].lane_valid != '0)
     else $error("dispatched sub-warp without a valid lane");
   end
+
+  // test plan cover points
+  c_lsu_held_for_older :
+  cover property (@(posedge clk) disable iff (!rst_n) lsu_held != '0);
 
 endmodule
 

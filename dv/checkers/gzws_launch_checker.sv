@@ -23,7 +23,8 @@ module gzws_launch_checker
     input logic          [NUM_WARPS-1:0]                group_in_use_q,
     input logic          [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_size_q,
     input logic          [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_launched_q,
-    input logic          [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_completed_q
+    input logic          [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_completed_q,
+    input logic                                         decide_fits
 );
 
   // shadow of started warps
@@ -143,6 +144,13 @@ module gzws_launch_checker
   a_done_live :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> live_q[done.warp] && live_group_q[done.warp] == done.workgroup);
+
+  // test plan cover points
+  c_header_interleaved :
+  cover property (@(posedge clk) disable iff (!rst_n) launch_csr_error[ERR_LAUNCH_INTERLEAVED]);
+
+  c_header_waits_for_slots :
+  cover property (@(posedge clk) disable iff (!rst_n) launch_valid && !decide_fits);
 
 endmodule
 

@@ -195,6 +195,23 @@ module gzws_operand_checker
         former_operand_alloc_valid_c0 |-> !rows_differ);
   end
 
+  // test plan cover points
+  c_read_meets_write :
+  cover property (@(posedge clk) disable iff (!rst_n) (collector_arbiter_pending & blocked) != '0);
+
+  c_read_wait_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) operand_writeback_bank_urgent != '0);
+
+  c_alloc_on_take :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (arbiter_collector_alloc & dispatch_operand_take) != '0);
+
+  c_single_lane_subwarp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      former_operand_alloc_valid_c0 && operand_former_ready_c0 && $onehot(
+      former_operand_alloc_c0.lane_valid
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -34,7 +34,12 @@ module gzws_reconv_checker
     input logic           [NUM_WARPS-1:0]              done_grant,
     input logic           [NUM_WARPS-1:0]              trap_grant,
     input logic                                        merge_valid_q,
-    input warp_t                                       merge_warp_q
+    input warp_t                                       merge_warp_q,
+    input logic           [NUM_WARPS-1:0]              ibuf_head_valid,
+    input instr_t         [NUM_WARPS-1:0]              ibuf_head_instr,
+    input mask_t                                       taken_q                      [NUM_WARPS],
+    input logic           [NUM_WARPS-1:0]              barrier_release,
+    input warp_t          [NUM_WARPS-1:0]              workgroup_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -42,6 +47,7 @@ module gzws_reconv_checker
   localparam logic [STATE_W-1:0] StateIdle = 4'd0;
   localparam logic [STATE_W-1:0] StateRun = 4'd1;
   localparam logic [STATE_W-1:0] StateBranch = 4'd2;
+  localparam logic [STATE_W-1:0] StateResolve = 4'd3;
   localparam logic [STATE_W-1:0] StateFetch = 4'd8;
   localparam logic [STATE_W-1:0] StateBarrier = 4'd9;
   localparam logic [STATE_W-1:0] StateStop = 4'd10;
@@ -166,6 +172,79 @@ module gzws_reconv_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         reconv_warp_live[w] == (state_q[w] != StateIdle));
   end
+
+  // completed warps per workgroup, as the barrier counts them
+  logic [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_size_q;
+  logic [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_completed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_size_q <= '0;
+      group_completed_q <= '0;
+    end else begin
+      if (launch_warp_start_valid) begin
+        group_size_q[launch_warp_start.workgroup] <= launch_warp_start.workgroup_size;
+      end
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (done_grant[w]) begin
+          group_completed_q[workgroup_q[w]] <=
+              (group_completed_q[workgroup_q[w]] + 1'b1 == group_size_q[workgroup_q[w]]) ? '0 :
+              group_completed_q[workgroup_q[w]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // test plan cover points
+  logic stack_full;
+  logic uniform_taken;
+  logic pop_deferred;
+  logic release_with_exited;
+
+  always_comb begin
+    stack_full = 1'b0;
+    uniform_taken = 1'b0;
+    pop_deferred = 1'b0;
+    release_with_exited = 1'b0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      top_view_t top;
+      top = top_view_t'(top_q[w]);
+      if (state_q[w] != StateIdle && top.depth == DEPTH_W'(STACK_DEPTH)) begin
+        stack_full = 1'b1;
+      end
+      if (state_q[w] == StateResolve && top.active != '0 &&
+          (taken_q[w] & top.active) == top.active) begin
+        uniform_taken = 1'b1;
+      end
+      if (state_q[w] inside {StateBranch, StateResolve} && ibuf_head_valid[w] &&
+          ibuf_head_instr[w].pc == top.rpc && top.depth != DEPTH_W'(1)) begin
+        pop_deferred = 1'b1;
+      end
+      if (barrier_release[w] && group_completed_q[workgroup_q[w]] != '0) begin
+        release_with_exited = 1'b1;
+      end
+    end
+  end
+
+  c_stack_full :
+  cover property (@(posedge clk) disable iff (!rst_n) stack_full);
+
+  c_overflow_trap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reconv_csr_trap_valid && reconv_csr_trap.cause == TRAP_STACK_OVERFLOW);
+
+  c_uniform_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) uniform_taken);
+
+  c_pop_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) pop_deferred);
+
+  c_barrier_counts_exited :
+  cover property (@(posedge clk) disable iff (!rst_n) release_with_exited);
+
+  c_barrier_wait_undrained :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (reconv_sched_barrier_wait & ~scoreboard_warp_drained) != '0);
 
 endmodule
 

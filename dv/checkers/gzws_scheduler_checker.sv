@@ -4,27 +4,31 @@ module gzws_scheduler_checker
     parameter int CREDIT_W = 8,
     parameter int QUEUE_COUNT_W = 3
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic   [     NUM_WARPS-1:0]               ibuf_head_valid,
-    input logic   [     NUM_WARPS-1:0]               eligible_q,
-    input logic   [NUM_EXEC_UNITS-1:0]               writeback_sched_credit_return,
-    input logic                                      former_sched_queue_pop,
-    input logic   [     NUM_WARPS-1:0]               pick_onehot,
-    input logic                                      pick_valid,
-    input warp_t                                     pick_warp,
-    input logic                                      pick_exec,
-    input logic   [   EXEC_UNIT_W-1:0]               pick_unit,
-    input count_t                                    pick_count,
-    input logic   [NUM_EXEC_UNITS-1:0][CREDIT_W-1:0] credits_q,
-    input logic   [ QUEUE_COUNT_W-1:0]               queue_count_q,
-    input logic   [NUM_EXEC_UNITS-1:0]               reserve_valid_q,
-    input warp_t  [NUM_EXEC_UNITS-1:0]               reserve_warp_q,
-    input logic                                      sched_ibuf_pop_valid_s0,
-    input warp_t                                     sched_ibuf_pop_warp_s0,
-    input logic                                      sched_issue_valid_s1,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic   [     NUM_WARPS-1:0]                  ibuf_head_valid,
+    input logic   [     NUM_WARPS-1:0]                  eligible_q,
+    input logic   [NUM_EXEC_UNITS-1:0]                  writeback_sched_credit_return,
+    input logic                                         former_sched_queue_pop,
+    input logic   [     NUM_WARPS-1:0]                  pick_onehot,
+    input logic                                         pick_valid,
+    input warp_t                                        pick_warp,
+    input logic                                         pick_exec,
+    input logic   [   EXEC_UNIT_W-1:0]                  pick_unit,
+    input count_t                                       pick_count,
+    input logic   [NUM_EXEC_UNITS-1:0][   CREDIT_W-1:0] credits_q,
+    input logic   [ QUEUE_COUNT_W-1:0]                  queue_count_q,
+    input logic   [NUM_EXEC_UNITS-1:0]                  reserve_valid_q,
+    input warp_t  [NUM_EXEC_UNITS-1:0]                  reserve_warp_q,
+    input logic   [     NUM_WARPS-1:0]                  head_exec,
+    input logic   [     NUM_WARPS-1:0][EXEC_UNIT_W-1:0] head_unit,
+    input logic   [     NUM_WARPS-1:0]                  credit_ok,
+    input logic   [NUM_EXEC_UNITS-1:0][  NUM_WARPS-1:0] unit_allow_q,
+    input logic                                         sched_ibuf_pop_valid_s0,
+    input warp_t                                        sched_ibuf_pop_warp_s0,
+    input logic                                         sched_issue_valid_s1,
     /* verilator lint_off UNUSEDSIGNAL */
-    input issue_t                                    sched_issue_s1
+    input issue_t                                       sched_issue_s1
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -108,6 +112,35 @@ module gzws_scheduler_checker
   a_queue_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
     former_sched_queue_pop |-> queue_count_q != '0);
+
+  // test plan cover points
+  logic [NUM_WARPS-1:0] credit_refused;
+  logic [NUM_WARPS-1:0] reserve_refused;
+  logic                 reserve_served;
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      credit_refused[warp] = eligible_q[warp] && ibuf_head_valid[warp] && head_exec[warp] &&
+          !credit_ok[warp];
+      reserve_refused[warp] = eligible_q[warp] && ibuf_head_valid[warp] && head_exec[warp] &&
+          credit_ok[warp] && !unit_allow_q[head_unit[warp]][warp];
+    end
+    reserve_served = pick_exec && reserve_valid_q[pick_unit] &&
+        pick_warp == reserve_warp_q[pick_unit];
+  end
+
+  c_credit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_refused != '0);
+
+  c_reserve_holds_other :
+  cover property (@(posedge clk) disable iff (!rst_n) reserve_refused != '0);
+
+  c_reserve_served :
+  cover property (@(posedge clk) disable iff (!rst_n) reserve_served);
+
+  c_former_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    queue_count_q == QUEUE_COUNT_W'(FORMER_QUEUE_DEPTH));
 
   /* verilator lint_on SYNCASYNCNET */
 

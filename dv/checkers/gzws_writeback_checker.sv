@@ -44,6 +44,7 @@ module gzws_writeback_checker
   logic                                     launch_clear;
   logic [NUM_EXEC_UNITS-1:0]                branch_payload;
   logic                                     unused_other_errors;
+  logic                                     write_held_by_read;
 
   assign unused_other_errors = ^{
       writeback_csr_error[NUM_ERRORS-1:ERR_RECORD_IDLE_WARP+1],
@@ -138,6 +139,23 @@ module gzws_writeback_checker
                 launch_writeback_write.register_index
             )) begin
           launch_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  // record writes refused by an urgent read
+  always_comb begin
+    write_held_by_read = 1'b0;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (write_request[unit] && skid_head[unit].lane_valid[lane] &&
+            operand_writeback_bank_urgent[lane][bank_index(
+                skid_head[unit].tag.warp,
+                skid_head[unit].lane_row[lane],
+                skid_head[unit].tag.dst_reg
+            )]) begin
+          write_held_by_read = 1'b1;
         end
       end
     end
@@ -255,6 +273,10 @@ module gzws_writeback_checker
       record_drop != '0
   ))
   else $error("idle warp error without a dropped record");
+
+  // test plan cover points
+  c_urgent_read_holds_write :
+  cover property (@(posedge clk) disable iff (!rst_n) write_held_by_read);
 
 endmodule
 

@@ -89,6 +89,15 @@ flow (outside CI). CI runs `.ci/run`, which calls the test command and then
 | collect latency median, writebacks on half of the cycles | 2 cycles or less | 3 | not measured | `make test` (`operand` testbench) |
 | collect latency 99th percentile, same stream | 6 cycles or less | 5 | not measured | `make test` (`operand` testbench) |
 | sub-warp rate of the operand path alone, 4 collectors | 0.9 | 0.950 | not measured | `make test` (`operand` testbench) |
+| line coverage of the RTL, after 7 listed exclusions | 90 % | 100 % | not measured | `make coverage` |
+| branch coverage of the RTL, after the same exclusions | 90 % | 100 % | not measured | `make coverage` |
+| test-plan cover points hit | all | 20 of 20 | not measured | `make coverage` |
+| mutants killed or resolved | all 30 | 27 killed, 1 proved equivalent, 2 waived | | `make mutants` |
+
+Verilator counts statements and branch arms in procedural code only, so the
+continuous assignments (about 190) are not measured by the coverage figures.
+The exclusions and their reasons are in `dv/coverage/exclusions`, and the
+waived mutants with their reasons in `dv/mutants/waived.tsv`.
 
 `make test` runs every test on build R and the entries marked `c` in the test
 lists (including the three performance kernels) on build C.
@@ -110,8 +119,12 @@ properties run as bound assertions in every top-level test.
   collector, so the allocation-time hazard property is not yet exercised by the
   proof. The second-release proofs (each lane's own row returned, bound on
   waiting for a ready warp, reconverged mask) are not written.
-- Line and branch coverage and the parameter sweep (including the ROWS = 1,
-  ROWS = 16 and two-bank builds) are not run in CI.
+- The parameter sweep (including the ROWS = 1, ROWS = 16 and two-bank builds)
+  is not run, and coverage is measured on build R only.
+- The `sfu_starvation` kernel completes but never runs the SFU short of
+  credits, so it does not build the starvation case it was written for. The
+  credit reservation is reached by `credit_exhaust` and the performance and
+  random kernels instead.
 - Synthesis and layout of the full design (`make synth`, `make pnr`) have not
   been run, so the 400 MHz target is not shown yet, and the gate-level check of
   the synthesized netlist has not been run.
