@@ -125,9 +125,10 @@ properties run as bound assertions in every top-level test.
   credits, so it does not build the starvation case it was written for. The
   credit reservation is reached by `credit_exhaust` and the performance and
   random kernels instead.
-- Synthesis and layout of the full design (`make synth`, `make pnr`) have not
-  been run, so the 400 MHz target is not shown yet, and the gate-level check of
-  the synthesized netlist has not been run.
+- Synthesis of the full design (`make synth`) was started and stopped in
+  technology mapping before it finished, and layout (`make pnr`) has not been
+  run, so the 400 MHz target is not shown yet. The gate-level check of the
+  synthesized netlist has not been run either.
 - Variant C accepts a writeback record only when every lane wins its bank in
   the same cycle. Packed sub-warps with scattered rows can then throttle
   writeback, and a launch register write can wait over a thousand cycles
