@@ -483,7 +483,7 @@ fails on any task that does not pass, including an undecided or timed-out one.
 The harnesses are built at the reduced size of ``dv/formal/sizes.f``: 4 warps
 of 8 threads on 4 lanes, 2 banks, 2 collectors, 16 registers and a stack depth
 of 8. Each property is asserted twice on the same condition signals of
-``gzws_formal_props_checker``: as an immediate assertion in the harness for the
+``gzws_top_formal_checker``: as an immediate assertion in the harness for the
 proof, and as concurrent SVA in the checker, which is bound into ``gzws_top`` in
 every top-level test.
 

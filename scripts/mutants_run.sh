@@ -8,6 +8,13 @@ ci_units=dv/mutants/ci_units.list
 jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
 
+# a copy of FILE with LINE replaced by NEW, keeping its indentation
+mutated_copy() {
+  local file=$1 line=$2 new=$3
+  NEW="$new" awk -v line="$line" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$file"
+}
+
 # one mutant, or a baseline when file is empty: copy, apply, build and run its test
 run_one() {
   local work=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -19,8 +26,7 @@ run_one() {
       echo "line gone" > "$work/$id.outcome"
       return
     fi
-    NEW="$new" awk -v line="$line" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
-      "$dir/$file" > "$dir/$file.mutant"
+    mutated_copy "$dir/$file" "$line" "$new" > "$dir/$file.mutant"
     mv "$dir/$file.mutant" "$dir/$file"
   fi
   if ! make -C "$dir" --no-print-directory "build/test/$test.result" \
@@ -49,8 +55,7 @@ prove_equivalent() {
   [ -f "dv/mutants/eqy/$id.eqy" ] || return 1
   rm -rf "$dir"
   mkdir -p "$dir"
-  NEW="$new" awk -v line="$line" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
-    "$file" > "$dir/gate.sv"
+  mutated_copy "$file" "$line" "$new" > "$dir/gate.sv"
   cp "dv/mutants/eqy/$id.eqy" "$dir/"
   (cd "$dir" && timeout "$MUTANT_TIMEOUT" eqy -f "$id.eqy" > eqy.log 2>&1) &&
     grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
@@ -89,7 +94,7 @@ if [ ! -s "$work/rows" ]; then
 fi
 
 # each test must pass unmutated, or its mutants prove nothing
-export -f run_one
+export -f run_one mutated_copy
 run_rows() {
   awk -F '\t' '{ for (i = 1; i <= 6; i++) printf "%s%c", (i <= NF ? $i : ""), 0 }' "$1" |
     xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ "$work"

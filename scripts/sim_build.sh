@@ -61,9 +61,6 @@ for unit in "${units[@]}"; do
   done
 done
 
-# checkers bound to the top level itself
-[ "$kind" = top ] && checkers+=(dv/checkers/gzws_formal_props_checker.sv)
-
 # the generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
 # compiled without optimization, which builds in minutes and still runs the suite quickly
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \

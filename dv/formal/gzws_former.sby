@@ -10,8 +10,8 @@ depth 13
 abc bmc3
 
 [script]
-r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_former.sv gzws_formal_props_checker.sv gzws_former_formal.sv --top gzws_former_formal
-c: read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_former.sv gzws_formal_props_checker.sv gzws_former_formal.sv --top gzws_former_formal
+r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_former.sv gzws_top_formal_checker.sv gzws_former_formal.sv --top gzws_former_formal
+c: read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_former.sv gzws_top_formal_checker.sv gzws_former_formal.sv --top gzws_former_formal
 prep -top gzws_former_formal
 flatten
 memory_map
@@ -21,5 +21,5 @@ opt -fast
 dv/formal/sizes.f
 rtl/gzws_pkg.sv
 rtl/gzws_former.sv
-dv/checkers/gzws_formal_props_checker.sv
+dv/checkers/gzws_top_formal_checker.sv
 dv/formal/gzws_former_formal.sv

@@ -77,7 +77,7 @@ module gzws_former_formal
       .former_csr_subwarp           (former_csr_subwarp)
   );
 
-  gzws_formal_props_checker #(
+  gzws_top_formal_checker #(
       .CHECK_THREADS(1'b1),
       .CHECK_HAZARDS(1'b0)
   ) u_props (

@@ -10,7 +10,7 @@ depth 9
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_formal_props_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
+read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_top_formal_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
 prep -top gzws_hazard_formal
 flatten
 memory_map
@@ -25,5 +25,5 @@ rtl/gzws_rr_arbiter.sv
 rtl/gzws_scheduler.sv
 rtl/gzws_scoreboard.sv
 rtl/gzws_former.sv
-dv/checkers/gzws_formal_props_checker.sv
+dv/checkers/gzws_top_formal_checker.sv
 dv/formal/gzws_hazard_formal.sv

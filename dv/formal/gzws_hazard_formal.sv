@@ -313,7 +313,7 @@ module gzws_hazard_formal
       .former_csr_subwarp           (former_csr_subwarp)
   );
 
-  gzws_formal_props_checker #(
+  gzws_top_formal_checker #(
       .CHECK_THREADS(1'b0),
       .CHECK_HAZARDS(1'b1)
   ) u_props (

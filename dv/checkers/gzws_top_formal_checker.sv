@@ -1,6 +1,6 @@
 // the assertions sample the asynchronous reset on the clock, as intended
 /* verilator lint_off SYNCASYNCNET */
-module gzws_formal_props_checker
+module gzws_top_formal_checker
   import gzws_pkg::*;
 #(
     parameter bit CHECK_THREADS = 1'b1,
@@ -321,7 +321,7 @@ endmodule
 
 // the formal harnesses instantiate the checker on the units they hold
 `ifndef FORMAL
-bind gzws_top gzws_formal_props_checker u_formal_props_checker (
+bind gzws_top gzws_top_formal_checker u_top_formal_checker (
     .*,
     .watch_request(1'b1)
 );
