@@ -77,7 +77,9 @@ builds are shipped.
 *t* mod ``NUM_LANES`` and belongs to row *t* / ``NUM_LANES``. Fixed sizes: PC
 width 32, data width 32, opcode width 8, instruction buffer depth 2, former
 queue depth 4, ``READ_WAIT_MAX`` = 3, unit credits ALU 32, MUL 32, SFU 32 and
-LSU 128, ``CREDIT_WAIT_LIMIT`` = 16 and ``GROUP_WAIT_LIMIT`` = 64 cycles.
+LSU 128, ``CREDIT_WAIT_LIMIT`` = 16, ``LAUNCH_WAIT_LIMIT`` = 16 and
+``GROUP_WAIT_LIMIT`` = 64 cycles, and ``WRITE_SLOT_DEPTH`` = 2 write slots per
+bank (per lane and bank in variant C).
 A PC is an instruction index. The fall-through of the instruction at *pc* is
 *pc* + 1, and the all-ones PC is reserved and means "no reconvergence PC".
 
@@ -525,8 +527,15 @@ cycle and in any order, on its own writeback port. The record carries the tag,
 valid lane, ``write`` equal to ``tag.dst_valid`` and not ``tag.branch``, and for
 a branch the ``taken`` bit of each valid lane. A unit holds ``writeback_valid``
 and the record stable until ``writeback_ready``. The block may hold
-``writeback_ready`` low for any time, because a record is taken only when all
-its lanes have won their register banks.
+``writeback_ready`` low for any time. A record that writes registers is taken
+when every register bank it writes has a free write slot, and each bank then
+performs its own writes, so the lanes of one record may be written in
+different cycles. A record is complete when its last lane is written. Records
+taken on one port are retired in the order they were taken, at most one per
+cycle, and only a retired record counts as returned for the scoreboard, the
+unit's credit, warp completion and barriers. A branch record or a record
+without a write writes no bank and retires in its port's order like the
+others.
 
 Every unit must be able to hold the sub-warps that the block may send it: at
 most 32 outstanding sub-warps for the ALU, MUL and SFU and 128 for the LSU,
@@ -630,7 +639,7 @@ Errors and traps
    * - instruction for a running warp with both entries full
      - dropped
      - error bit ``FETCH_NO_ENTRY``
-   * - record for a warp with no sub-warp outstanding
+   * - record for a warp none of whose records is still to be taken
      - taken and dropped
      - error bit ``RECORD_IDLE_WARP``
    * - header with size 0 or above ``NUM_WARPS``, thread count 0 or above
@@ -651,8 +660,11 @@ Errors and traps
 A trap records the PC of the instruction that caused it. The first trap is
 held in the trap registers until cleared and later traps set an overflow bit.
 Error bits are sticky until written with one. ``irq`` is high while an
-enabled trap or error bit is set. A duplicated record for a warp that still has
-other sub-warps outstanding is not detected, and corrupts that warp's
+enabled trap or error bit is set. A record counts as still to be taken from
+the issue of its instruction until the block takes it, so a repeated last
+record of a warp is dropped with ``RECORD_IDLE_WARP`` even while the first
+copy's writes are still held. A duplicated record for a warp that still has
+other records to be taken is not detected, and corrupts that warp's
 completion and scoreboard state.
 
 Where requests meet
@@ -668,7 +680,14 @@ Where requests meet
    * - two reads of one bank
      - the older sub-warp first
    * - two records writing one bank
-     - round-robin among units; launch register writes go last
+     - round-robin among units into the bank's write slots, and each bank
+       writes its slots in the order they were filled
+   * - launch register write and unit records on one bank
+     - the launch write takes only a bank that no unit record wants, until it
+       has waited ``LAUNCH_WAIT_LIMIT`` cycles, then it goes ahead of unit
+       records but not ahead of a read that has waited ``READ_WAIT_MAX`` cycles
+   * - several records of one port complete in one cycle
+     - they retire in the order they were taken, one per cycle
    * - read and write of one register of one thread
      - cannot happen: a read waits for every earlier write, and a write waits
        for every earlier read of its register
@@ -685,7 +704,8 @@ Where requests meet
    * - a warp waiting for credits that others keep taking
      - after ``CREDIT_WAIT_LIMIT`` cycles of waiting, the unit is reserved for it
    * - records of several units in one cycle
-     - each is taken when its banks are free; the order is free
+     - each is taken when every bank it writes has a free slot; the order is
+       free
    * - launch header and free slots
      - the header waits until its workgroup fits
    * - traps of two warps in one cycle
@@ -720,13 +740,15 @@ to the last dispatch of the stream.
      - Target
    * - issue rate
      - two-source ALU instructions with random source and destination
-       registers and no dependence inside a warp, 8 or more ready warps, full
-       and one-row masks, units always ready
+       registers and no dependence inside a warp, 8 or more ready warps,
+       units always ready, at full masks, one-row masks and scattered masks
+       (a quarter of the threads active, one per lane in a random row)
      - 0.9 sub-warps per cycle or more
    * - collect latency
-     - the same stream with writebacks presented on half of the cycles,
+     - the same stream with writebacks presented on about half of the cycles,
        counted from the cycle a sub-warp enters a collector to the cycle it is
-       complete (internal, measured by the operand-path testbench)
+       complete and can be dispatched (internal, measured in the operand-path
+       testbench and at the top level)
      - median 2 cycles or less, 99th percentile 6 or less
    * - issue-slot use
      - 16 full warps, each looping over eight ALU instructions and one load,

@@ -58,6 +58,8 @@ package gzws_pkg;
   localparam int SFU_CREDITS = 32;
   localparam int LSU_CREDITS = 128;
   localparam int CREDIT_WAIT_LIMIT = 16;
+  localparam int LAUNCH_WAIT_LIMIT = 16;
+  localparam int WRITE_SLOT_DEPTH = 2;
   localparam logic [PC_W-1:0] PC_NONE = '1;
 
   // derived sizes
