@@ -42,11 +42,10 @@ Pipeline
    * - C0 allocate
      - sub-warp written into a free collector, its reads arbitrated in the same
        cycle and presented to the banks at the end of it
-   * - C1 read
-     - bank read data registered into the collector
-   * - C2 dispatch
-     - complete collector moved into the unit's dispatch queue, collector free
-       for a new sub-warp in the same cycle
+   * - C1 read and dispatch
+     - granted reads return, a collector whose last words return is complete
+       and can move into the unit's dispatch queue with those words taken from
+       the bank outputs, and the collector can be refilled in the same cycle
    * - W0 writeback
      - bank write arbitration, bank write, scoreboard release, credit return,
        branch merge
@@ -111,6 +110,18 @@ the writeback ports draining, and the wait bound keeps a read from starving
 behind a stream of writes. In variant R every lane of a sub-warp reads the same
 bank, so one arbiter per bank serves all lanes.
 
+The bank arbiter sees every pending read of every collector and the reads of
+the sub-warp being allocated, which are the youngest. Age comes from a matrix
+updated at allocation. Each bank picks its oldest urgent read, else its oldest
+read, with a parallel mask over all candidates rather than a priority chain,
+because the arriving sub-warp's bank computation and this choice feed the RAM
+address in the same cycle. A write on the bank only withholds the grant and
+never changes the choice. The urgent flags sent to the writeback unit come from
+registered wait counts only, because the writeback unit chooses its writes
+from them in the same cycle. A read of an offered sub-warp that the former
+cannot yet hand over may still be performed, and its data is dropped, which
+keeps the dispatch take off the RAM enable.
+
 In variant C the rows differ by lane, so arbitration is per lane and per bank
 and an operand completes lane by lane. A writeback record is still accepted
 only when every valid lane wins its bank in the same cycle. With packed
@@ -119,6 +130,35 @@ refuses the whole record, and a launch register write, which takes only banks
 that no record wants, can wait for a long time. Per-lane write queues, with the
 scoreboard count released after the record's last lane, remove both effects
 and are not built yet.
+
+Collectors and dispatch
+-----------------------
+
+A collector holds one sub-warp with three operand slots of ``NUM_LANES`` words
+and an arrived bit per source and lane. Lanes and sources that are not valid
+are marked arrived at allocation, and a source that names the register of an
+earlier source shares that source's read. A granted read returns in the next
+cycle. Its words are registered into the collector and are also forwarded from
+the bank outputs to dispatch in that cycle.
+
+The grants are registered in the collector, so the words returning in a cycle
+are known at its start. A collector is complete when every lane of every source
+has arrived or is returning, and the take decision does not wait on RAM data.
+The operand sent to dispatch is the registered word when it has arrived and the
+bank output otherwise. A sub-warp whose reads all win in the allocation cycle
+is therefore complete one cycle after it is written into the collector.
+
+A collector taken by dispatch can be refilled in the same cycle. When its last
+words return in that cycle, the allocation wins: the new sub-warp's fields and
+arrived bits are written, and the returning words go out with the old
+sub-warp only.
+
+Dispatch keeps a queue of two entries per unit. Each cycle, per unit, the
+oldest complete collector moves into the queue when the queue is not full by
+its registered count. For the LSU, only the oldest LSU collector of each warp
+may go, complete or not, so memory order within a warp is program order. The
+choice uses registered collector state only, and the payload is the only part
+muxed from the bank outputs.
 
 Hazards
 -------
@@ -143,7 +183,8 @@ Budgets
    * - issue
      - one instruction per cycle, one sub-warp per cycle from the former
    * - collector occupancy
-     - two cycles without conflicts with same-cycle reuse, plus one per lost arbitration
+     - one cycle without conflicts, with forwarded read data and same-cycle
+       refill, plus one per lost arbitration
    * - unit credit loop
      - about *k* + 8 + *L* cycles for unit latency *L*, covered by 32 credits up to *L* = 20
    * - bank traffic at one sub-warp per cycle
