@@ -44,6 +44,7 @@ module gzws_collector
   lane_data_t [NUM_SOURCES-1:0]                                   operand_q;
   lanes_t     [NUM_SOURCES-1:0]                                   capture;
   lanes_t     [NUM_SOURCES-1:0]                                   arrived_init;
+  lane_data_t [NUM_SOURCES-1:0]                                   forward;
 
   function automatic int slice_of(int lane);
     return (VARIANT == VARIANT_C) ? lane : 0;
@@ -88,18 +89,20 @@ module gzws_collector
     end
   end
 
-  // operand capture one cycle after the grant, aliased sources take the leader's data
+  // words return one cycle after the grant, aliased sources take the leader's data
   always_comb begin
     for (int source = 0; source < NUM_SOURCES; source++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         capture[source][lane] = granted_q[slice_of(lane)][leader_q[source]] &&
             subwarp_q.lane_valid[lane];
+        forward[source][lane] = regfile_collector_data[lane][bank_q[slice_of(lane)][source]];
         arrived_init[source][lane] = !(former_operand_alloc_c0.src_valid[source] &&
             former_operand_alloc_c0.lane_valid[lane]);
       end
     end
   end
 
+  // an allocation wins over a word returning for the sub-warp taken in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrived_q <= '0;
@@ -116,7 +119,7 @@ module gzws_collector
     for (int source = 0; source < NUM_SOURCES; source++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (capture[source][lane]) begin
-          operand_q[source][lane] <= regfile_collector_data[lane][bank_q[slice_of(lane)][source]];
+          operand_q[source][lane] <= forward[source][lane];
         end
       end
     end
@@ -128,9 +131,9 @@ module gzws_collector
   assign collector_arbiter_address = address_q;
   assign collector_arbiter_lanes = subwarp_q.lane_valid;
 
-  // dispatch view, invalid sources and lanes read as zero
+  // dispatch view, complete from registered grants, words returning now forwarded from the banks
   assign collector_dispatch_busy = busy_q;
-  assign collector_dispatch_complete = busy_q && (&arrived_q);
+  assign collector_dispatch_complete = busy_q && (&(arrived_q | capture));
   assign collector_dispatch_unit = subwarp_q.unit;
 
   always_comb begin
@@ -142,9 +145,13 @@ module gzws_collector
     collector_dispatch_subwarp.lane_row = subwarp_q.lane_row;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        collector_dispatch_subwarp.operand[source][lane] =
-            (subwarp_q.src_valid[source] && subwarp_q.lane_valid[lane]) ?
-            operand_q[source][lane] : '0;
+        if (!(subwarp_q.src_valid[source] && subwarp_q.lane_valid[lane])) begin
+          collector_dispatch_subwarp.operand[source][lane] = '0;
+        end else if (arrived_q[source][lane]) begin
+          collector_dispatch_subwarp.operand[source][lane] = operand_q[source][lane];
+        end else begin
+          collector_dispatch_subwarp.operand[source][lane] = forward[source][lane];
+        end
       end
     end
   end
@@ -153,7 +160,7 @@ module gzws_collector
   always_comb begin
     for (int source = 0; source < NUM_SOURCES; source++) begin
       collector_scoreboard_reads[source].valid = busy_q && subwarp_q.src_valid[source] &&
-          !(&arrived_q[source]);
+          !(&(arrived_q[source] | capture[source]));
       collector_scoreboard_reads[source].warp = subwarp_q.warp;
       collector_scoreboard_reads[source].register_index = subwarp_q.src_reg[source];
     end

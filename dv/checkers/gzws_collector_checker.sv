@@ -8,6 +8,7 @@ module gzws_collector_checker
     input logic                                        busy_q,
     input logic                                        arbiter_collector_alloc,
     input logic                                        dispatch_collector_take,
+    input logic                                        collector_dispatch_complete,
     // the checker looks at the source and lane valid bits only
     /* verilator lint_off UNUSEDSIGNAL */
     input subwarp_t                                    subwarp_q,
@@ -22,11 +23,15 @@ module gzws_collector_checker
   /* verilator lint_off SYNCASYNCNET */
 
   lanes_t [NUM_SOURCES-1:0] capture_outside;
+  lanes_t [NUM_SOURCES-1:0] needed;
+  lanes_t [NUM_SOURCES-1:0] missing;
 
   always_comb begin
     for (int source = 0; source < NUM_SOURCES; source++) begin
       capture_outside[source] = capture[source] & (arrived_q[source] |
           ~subwarp_q.lane_valid | {NUM_LANES{!subwarp_q.src_valid[source] || !busy_q}});
+      needed[source] = subwarp_q.lane_valid & {NUM_LANES{subwarp_q.src_valid[source]}};
+      missing[source] = needed[source] & ~arrived_q[source] & ~capture[source];
     end
   end
 
@@ -45,7 +50,30 @@ module gzws_collector_checker
 
   a_alloc_not_while_reading :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arbiter_collector_alloc |-> pending_q == '0 && granted_q == '0);
+      arbiter_collector_alloc && !dispatch_collector_take |-> pending_q == '0 && granted_q == '0);
+
+  a_refill_after_last_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arbiter_collector_alloc && dispatch_collector_take |-> pending_q == '0);
+
+  // forwarded completion
+  a_complete_all_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      collector_dispatch_complete |-> busy_q && missing == '0);
+
+  a_incomplete_lane_missing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && !collector_dispatch_complete |-> missing != '0);
+
+  // a word returning for the sub-warp taken sets no arrived bit of the new one
+  a_refill_arrived_from_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arbiter_collector_alloc |=> arrived_q == ~needed);
+
+  // test plan cover points
+  c_refill_on_last_return :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arbiter_collector_alloc && dispatch_collector_take && capture != '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

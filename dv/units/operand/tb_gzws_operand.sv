@@ -7,6 +7,10 @@ module tb_gzws_operand;
   localparam int LATENCY_P99_TARGET = 6;
   localparam real RATE_TARGET = 0.9;
   localparam int WRITE_QUEUE_DEPTH = 4;
+  localparam string BUILD_NAME = (VARIANT == VARIANT_C) ? "C" : "R";
+
+  // build C simulates about thirty times slower per cycle, so its streams are a quarter as long
+  localparam int STREAM_CYCLES = (VARIANT == VARIANT_C) ? 5000 : 20000;
 
   typedef struct packed {
     warp_t      warp;
@@ -52,48 +56,59 @@ module tb_gzws_operand;
       .operand_writeback_bank_urgent  (operand_writeback_bank_urgent)
   );
 
+  // collectors with words returning this cycle, read from the design only to confirm that
+  // the directed refill case was reached
+  logic [NUM_COLLECTORS-1:0] returning;
+
+  for (genvar collector = 0; collector < NUM_COLLECTORS; collector++) begin : g_returning
+    assign returning[collector] = u_dut.g_collector[collector].u_collector.capture != '0;
+  end
+
   initial begin
     clk = 1'b0;
     forever #(CLOCK_PERIOD / 2) clk = ~clk;
   end
 
   // register contents model and registers read by sub-warps in flight
-  data_t                 model_data         [NUM_WARPS] [ROWS][NUM_REGS] [NUM_LANES];
-  int                    read_locks         [NUM_WARPS] [ROWS][NUM_REGS];
+  data_t                      model_data         [NUM_WARPS] [ROWS][NUM_REGS] [NUM_LANES];
+  int                         read_locks         [NUM_WARPS] [ROWS][NUM_REGS];
 
   // sub-warps in flight, keyed by the sequence number carried in the immediate
-  subwarp_t              flight_subwarp     [int];
-  longint                flight_alloc_cycle [int];
-  bit                    flight_complete    [int];
+  subwarp_t                   flight_subwarp     [int];
+  longint                     flight_alloc_cycle [int];
+  bit                         flight_complete    [int];
+  logic     [NUM_SOURCES-1:0] flight_read        [int];
 
   // traffic knobs
-  int                    offer_percent;
-  int                    write_percent;
-  int                    take_percent;
-  bit                    full_lanes;
-  bit                    two_sources;
-  bit                    alu_only;
+  int                         offer_percent;
+  int                         write_percent;
+  int                         take_percent;
+  bit                         full_lanes;
+  bit                         two_sources;
+  bit                         alu_only;
 
   // driver state
-  longint                cycle;
-  int                    next_sequence;
-  bit                    offer_valid;
-  subwarp_t              offer;
-  bit                    directed_valid;
-  subwarp_t              directed_offer;
-  record_t               records            [        $];
-  int                    hammer_cycles;
-  logic     [BANK_W-1:0] hammer_bank;
+  longint                     cycle;
+  int                         next_sequence;
+  bit                         offer_valid;
+  subwarp_t                   offer;
+  subwarp_t                   directed_offers    [        $];
+  record_t                    records            [        $];
+  int                         hammer_cycles;
+  logic     [     BANK_W-1:0] hammer_bank;
 
   // results
-  int                    passed;
-  int                    failed;
-  int                    messages;
-  int                    latencies          [        $];
-  longint                accepted_count;
-  longint                write_count;
-  longint                last_latency;
-  longint                first_urgent_cycle;
+  int                         passed;
+  int                         failed;
+  int                         messages;
+  int                         latencies          [        $];
+  longint                     accepted_count;
+  longint                     write_count;
+  longint                     last_latency;
+  longint                     first_urgent_cycle;
+  int                         held_for_urgent;
+  int                         refills_on_return;
+  int                         latency_of         [int];
 
   function automatic void fail(string text);
     failed++;
@@ -129,6 +144,11 @@ module tb_gzws_operand;
     end
   endfunction
 
+  // the former gives every lane of a full mask one row, and scatters rows only in variant C
+  function automatic bit scattered_rows();
+    return VARIANT == VARIANT_C && !full_lanes;
+  endfunction
+
   function automatic subwarp_t random_subwarp();
     subwarp_t subwarp;
     row_t     row;
@@ -154,7 +174,7 @@ module tb_gzws_operand;
     end
     row = row_t'(random_below(ROWS));
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      subwarp.lane_row[lane] = (VARIANT == VARIANT_C) ? row_t'(random_below(ROWS)) : row;
+      subwarp.lane_row[lane] = scattered_rows() ? row_t'(random_below(ROWS)) : row;
     end
     return subwarp;
   endfunction
@@ -188,10 +208,13 @@ module tb_gzws_operand;
     return valid;
   endfunction
 
-  // a source is unread from allocation until its data is in, and never once complete
+  // a source is unread from allocation until its data returns, never once complete,
+  // and never unread again after it was reported read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic void check_reads(int collector, subwarp_t subwarp, longint age);
+  function automatic void check_reads(int collector, int identity);
     source_read_t read;
+    subwarp_t     subwarp;
+    subwarp = flight_subwarp[identity];
     for (int source = 0; source < NUM_SOURCES; source++) begin
       read = operand_scoreboard_reads[collector*NUM_SOURCES+source];
       if (read.valid && (!subwarp.src_valid[source] || read.warp != subwarp.warp ||
@@ -201,8 +224,11 @@ module tb_gzws_operand;
       if (read.valid && operand_dispatch_complete[collector]) begin
         fail($sformatf("collector %0d source %0d unread while complete", collector, source));
       end
-      if (age == 1 && subwarp.src_valid[source] && !read.valid) begin
-        fail($sformatf("collector %0d source %0d read before its data arrived", collector, source));
+      if (read.valid && flight_read[identity][source]) begin
+        fail($sformatf("collector %0d source %0d unread again", collector, source));
+      end
+      if (!read.valid) begin
+        flight_read[identity][source] = 1'b1;
       end
     end
   endfunction
@@ -224,9 +250,9 @@ module tb_gzws_operand;
             flight_complete[identity[collector]] = 1'b1;
             last_latency = cycle - flight_alloc_cycle[identity[collector]];
             latencies.push_back(int'(last_latency));
+            latency_of[identity[collector]] = int'(last_latency);
           end
-          check_reads(collector, flight_subwarp[identity[collector]],
-                      cycle - flight_alloc_cycle[identity[collector]]);
+          check_reads(collector, identity[collector]);
         end
       end else if (reads_of(collector) != '0) begin
         fail($sformatf("idle collector %0d reports unread sources", collector));
@@ -285,6 +311,7 @@ module tb_gzws_operand;
     flight_subwarp.delete(identity);
     flight_alloc_cycle.delete(identity);
     flight_complete.delete(identity);
+    flight_read.delete(identity);
   endtask
 
   // dispatch sink, the oldest complete collector per unit by the testbench's own order
@@ -354,8 +381,9 @@ module tb_gzws_operand;
         register_index = reg_t'(random_below(NUM_REGS));
         register_index = reg_t
             '(register_index - reg_t'(lane_bank(warp, row, register_index)) + reg_t'(hammer_bank));
-        if (!operand_writeback_bank_urgent[lane][hammer_bank] &&
-            read_locks[warp][row][register_index] == 0) begin
+        if (operand_writeback_bank_urgent[lane][hammer_bank]) begin
+          held_for_urgent++;
+        end else if (read_locks[warp][row][register_index] == 0) begin
           write_lane(lane, warp, row, register_index, $urandom);
         end
       end
@@ -369,7 +397,7 @@ module tb_gzws_operand;
       record.lanes = full_lanes ? '1 : lanes_t'($urandom);
       row = row_t'(random_below(ROWS));
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        record.rows[lane] = (VARIANT == VARIANT_C) ? row_t'(random_below(ROWS)) : row;
+        record.rows[lane] = scattered_rows() ? row_t'(random_below(ROWS)) : row;
         record.data[lane] = $urandom;
       end
       records.push_back(record);
@@ -391,9 +419,8 @@ module tb_gzws_operand;
     observe_collectors();
     choose_takes();
 
-    if (!offer_valid && directed_valid) begin
-      make_offer(directed_offer);
-      directed_valid = 1'b0;
+    if (!offer_valid && directed_offers.size() != 0) begin
+      make_offer(directed_offers.pop_front());
     end else if (!offer_valid && random_below(100) < offer_percent) begin
       make_offer(random_subwarp());
     end
@@ -407,10 +434,14 @@ module tb_gzws_operand;
       first_urgent_cycle = cycle;
     end
 
+    refills_on_return += $countones(
+        dispatch_operand_take & u_dut.arbiter_collector_alloc & returning
+    );
     if (offer_valid && operand_former_ready_c0) begin
       flight_subwarp[int'(offer.imm)] = offer;
       flight_alloc_cycle[int'(offer.imm)] = cycle;
       flight_complete[int'(offer.imm)] = 1'b0;
+      flight_read[int'(offer.imm)] = '0;
       offer_valid = 1'b0;
       accepted_count++;
     end
@@ -456,8 +487,9 @@ module tb_gzws_operand;
     flight_subwarp.delete();
     flight_alloc_cycle.delete();
     flight_complete.delete();
+    flight_read.delete();
     offer_valid = 1'b0;
-    directed_valid = 1'b0;
+    directed_offers.delete();
     records.delete();
     hammer_cycles = 0;
     #1;
@@ -487,26 +519,42 @@ module tb_gzws_operand;
     return subwarp;
   endfunction
 
-  task automatic run_directed(subwarp_t subwarp, int expected_latency, int writes,
+  // directed sub-warps offered on consecutive cycles, each with its expected latency
+  task automatic run_directed(subwarp_t subwarps[$], int expected[$], int writes,
                               logic [BANK_W-1:0] bank, string name);
-    int identity;
+    int first;
     int guard;
-    identity = next_sequence;
-    directed_offer = subwarp;
-    directed_valid = 1'b1;
+    bit busy;
+    first = next_sequence;
+    directed_offers = subwarps;
     hammer_cycles = writes;
     hammer_bank = bank;
     first_urgent_cycle = -1;
-    last_latency = -1;
+    held_for_urgent = 0;
+    refills_on_return = 0;
+    latency_of.delete();
     guard = 0;
-    while ((directed_valid || offer_valid || flight_subwarp.exists(
-        identity
-    )) && guard < 100) begin
+    busy  = 1'b1;
+    while (busy && guard < 100) begin
       step();
       guard++;
+      busy = directed_offers.size() != 0 || offer_valid;
+      foreach (subwarps[index]) begin
+        busy |= flight_subwarp.exists(first + index);
+      end
     end
-    check(last_latency == longint'(expected_latency), $sformatf(
-          "%s: latency %0d, expected %0d", name, last_latency, expected_latency));
+    foreach (expected[index]) begin
+      check(latency_of.exists(first + index) && latency_of[first+index] == expected[index],
+            $sformatf(
+            "%s: sub-warp %0d latency %0d, expected %0d",
+            name,
+            index,
+            latency_of.exists(
+                first + index
+            ) ? latency_of[first+index] : -1,
+            expected[index]
+            ));
+    end
   endtask
 
   // every register written once so that no read depends on initial RAM contents
@@ -541,9 +589,9 @@ module tb_gzws_operand;
     return sorted[index];
   endfunction
 
-  // each sub-warp of the stream returns one record, so the checked figure offers sub-warps at
-  // the writeback rate; the saturated figure offers one every cycle and is printed only
-  task automatic measure_latency(int cycles, int offers, bit checked);
+  // full-mask two-source ALU stream with random registers and writes offered on half of the
+  // cycles, at the given offer rate; the median is checked at the writeback rate only
+  task automatic measure_latency(int cycles, int offers, string name, bit median_checked);
     int    sorted[$];
     int    median;
     int    tail;
@@ -554,7 +602,7 @@ module tb_gzws_operand;
     write_count = 0;
     set_traffic(offers, 50, 100, 1'b1, 1'b1, 1'b1);
     repeat (cycles) step();
-    $display("collect latency, sub-warps %0.2f and writes %0.2f per cycle:",
+    $display("collect latency, build %s, sub-warps %0.2f and writes %0.2f per cycle:", BUILD_NAME,
              real'(accepted_count) / real'(cycles), real'(write_count) / real'(cycles));
     drain();
     sorted = latencies;
@@ -566,17 +614,17 @@ module tb_gzws_operand;
     line = "  cycles:";
     foreach (histogram[index]) line = {line, $sformatf(" %0d:%0d", index, histogram[index])};
     $display("%s (7 counts 7 or more)", line);
-    $display("  median %0d cycles (target %0d), 99th percentile %0d cycles (target %0d)%s", median,
-             LATENCY_MEDIAN_TARGET, tail, LATENCY_P99_TARGET, checked ? "" : ", not checked");
-    // the median target is not met yet and is listed as a known issue, so it is printed
-    // as a figure rather than counted; the 99th percentile is met and stays enforced
-    if (checked) begin
-      $display("FIGURE collect_latency_median=%0d target=%0d %s", median, LATENCY_MEDIAN_TARGET,
-               median <= LATENCY_MEDIAN_TARGET ? "MET" : "MISSED");
-      $display("FIGURE collect_latency_p99=%0d target=%0d %s", tail, LATENCY_P99_TARGET,
-               tail <= LATENCY_P99_TARGET ? "MET" : "MISSED");
-      check(tail <= LATENCY_P99_TARGET, "collect latency 99th percentile target");
+    $display("  median %0d cycles (target %0d%0s), 99th percentile %0d cycles (target %0d)",
+             median, LATENCY_MEDIAN_TARGET, median_checked ? "" : ", not checked", tail,
+             LATENCY_P99_TARGET);
+    $display("FIGURE %s_median=%0d target=%0d %0s", name, median, LATENCY_MEDIAN_TARGET,
+             median <= LATENCY_MEDIAN_TARGET ? "MET" : "MISSED");
+    $display("FIGURE %s_p99=%0d target=%0d %0s", name, tail, LATENCY_P99_TARGET,
+             tail <= LATENCY_P99_TARGET ? "MET" : "MISSED");
+    if (median_checked) begin
+      check(median <= LATENCY_MEDIAN_TARGET, $sformatf("%s median target", name));
     end
+    check(tail <= LATENCY_P99_TARGET, $sformatf("%s 99th percentile target", name));
   endtask
 
   task automatic measure_rate(int cycles);
@@ -589,8 +637,10 @@ module tb_gzws_operand;
     rate = real'(accepted_count) / real'(cycles);
     write_rate = real'(write_count) / real'(cycles);
     $display(
-        "sub-warp rate: %0.3f per cycle with %0d collectors (target %0.2f), writes %0.3f per cycle",
-        rate, NUM_COLLECTORS, RATE_TARGET, write_rate);
+        "sub-warp rate, build %s: %0.3f per cycle with %0d collectors (target %0.2f), writes %0.3f per cycle",
+        BUILD_NAME, rate, NUM_COLLECTORS, RATE_TARGET, write_rate);
+    $display("FIGURE operand_subwarp_rate=%0.3f target=%0.2f %0s", rate, RATE_TARGET,
+             rate >= RATE_TARGET ? "MET" : "MISSED");
     check(rate >= RATE_TARGET, "sub-warp rate target");
     drain();
   endtask
@@ -609,7 +659,7 @@ module tb_gzws_operand;
     cycle = 0;
     next_sequence = 0;
     offer_valid = 1'b0;
-    directed_valid = 1'b0;
+    directed_offers.delete();
     records.delete();
     hammer_cycles = 0;
     hammer_bank = 0;
@@ -632,24 +682,37 @@ module tb_gzws_operand;
     preload();
 
     // conflict-free collect, shared read, two reads on one bank
-    run_directed(directed_subwarp(0, 1, 2, 3'b011), 2, 0, 0, "two banks");
-    run_directed(directed_subwarp(1, 5, 5, 3'b011), 2, 0, 0, "shared read");
-    run_directed(directed_subwarp(2, 4, reg_t'(4 + NUM_BANKS), 3'b011), 3, 0, 0, "one bank twice");
-    run_directed(directed_subwarp(3, 7, reg_t'(7 + NUM_BANKS), 3'b111), 3, 0, 0, "three sources");
-    run_directed(directed_subwarp(0, 9, 9, 3'b000), 1, 0, 0, "no sources");
+    run_directed('{directed_subwarp(0, 1, 2, 3'b011)}, '{1}, 0, 0, "two banks");
+    run_directed('{directed_subwarp(1, 5, 5, 3'b011)}, '{1}, 0, 0, "shared read");
+    run_directed('{directed_subwarp(2, 4, reg_t'(4 + NUM_BANKS), 3'b011)}, '{2}, 0, 0,
+                 "one bank twice");
+    run_directed('{directed_subwarp(3, 7, reg_t'(7 + NUM_BANKS), 3'b111)}, '{2}, 0, 0,
+                 "three sources");
+    run_directed('{directed_subwarp(0, 9, 9, 3'b000)}, '{1}, 0, 0, "no sources");
 
-    // read and write on one bank in one cycle, the write goes first
-    run_directed(directed_subwarp(0, 3, 3, 3'b001), 3, 1, bank_of(0, 0, 3), "write on read bank");
+    // the second sub-warp refills the first one's collector in the cycle its last words
+    // return, and its own second read waits a cycle behind its first on one bank
+    run_directed(
+        '{directed_subwarp(0, 1, 2, 3'b011), directed_subwarp(1, 4, reg_t'(4 + NUM_BANKS), 3'b011)},
+        '{1, 2}, 0, 0, "refill on last return");
+    check(refills_on_return == 1, $sformatf(
+          "refill on last return: %0d refills of a returning collector", refills_on_return));
 
-    // writes every cycle, the read takes the bank after the wait bound
-    run_directed(directed_subwarp(1, 6, 6, 3'b001), 2 + READ_WAIT_MAX, 3 * READ_WAIT_MAX, bank_of(
-                 0, 1, 6), "wait bound");
+    // read and write on one bank in one cycle, the write goes first below the wait bound
+    run_directed('{directed_subwarp(0, 3, 3, 3'b001)}, '{2}, 1, bank_of(0, 0, 3),
+                 "write on read bank");
+    check(held_for_urgent == 0 && first_urgent_cycle < 0, "write on read bank: no urgent read");
+
+    // writes every cycle, the read takes the bank at the wait bound
+    run_directed('{directed_subwarp(1, 6, 6, 3'b001)}, '{1 + READ_WAIT_MAX}, 3 * READ_WAIT_MAX,
+                 bank_of(0, 1, 6), "wait bound");
     check(first_urgent_cycle >= 0, "urgent bank raised");
+    check(held_for_urgent > 0, "write held back for the urgent read");
     drain();
 
     // random traffic with partial lanes, every unit and sink backpressure
     set_traffic(70, 50, 60, 1'b0, 1'b0, 1'b0);
-    repeat (20000) step();
+    repeat (STREAM_CYCLES) step();
     drain();
 
     // reset in mid-traffic and a sub-warp offered in the first cycle after it
@@ -678,9 +741,9 @@ module tb_gzws_operand;
     drain();
 
     // measured figures
-    measure_latency(20000, 50, 1'b1);
-    measure_latency(20000, 100, 1'b0);
-    measure_rate(20000);
+    measure_latency(STREAM_CYCLES, 50, "collect_latency", 1'b1);
+    measure_latency(STREAM_CYCLES, 100, "collect_latency_full_load", 1'b0);
+    measure_rate(STREAM_CYCLES);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
