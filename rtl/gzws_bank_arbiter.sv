@@ -347,23 +347,30 @@ module gzws_bank_arbiter
     end
   end
 
+  // the arriving sub-warp's picks settle last, so they select after the mux of waiting reads
   always_comb begin
-    arbiter_regfile_read_address = '0;
+    logic [BANK_ADDR_W-1:0] waiting_address;
+    logic [BANK_ADDR_W-1:0] arriving_address;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        waiting_address  = '0;
+        arriving_address = '0;
         for (int collector = 0; collector < NUM_COLLECTORS; collector++) begin
           for (int source = 0; source < NUM_SOURCES; source++) begin
             if (pick[slice][bank][collector*NUM_SOURCES+source]) begin
-              arbiter_regfile_read_address[slice][bank] |=
-                  collector_arbiter_address[collector][slice][source];
+              waiting_address |= collector_arbiter_address[collector][slice][source];
             end
           end
         end
         for (int source = 0; source < NUM_SOURCES; source++) begin
           if (pick[slice][bank][OLD_CANDIDATES+source]) begin
-            arbiter_regfile_read_address[slice][bank] |=
-                arbiter_collector_new_address[slice][source];
+            arriving_address |= arbiter_collector_new_address[slice][source];
           end
+        end
+        if (pick[slice][bank][OLD_CANDIDATES+:NUM_SOURCES] != '0) begin
+          arbiter_regfile_read_address[slice][bank] = arriving_address;
+        end else begin
+          arbiter_regfile_read_address[slice][bank] = waiting_address;
         end
       end
     end
