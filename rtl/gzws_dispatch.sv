@@ -70,6 +70,8 @@ module gzws_dispatch
   end
 
   // take when the unit queue has room, judged from its registered count
+  // the payload carries words forwarded from the bank outputs, so only the queue data waits on
+  // the RAMs and the take does not
   always_comb begin
     dispatch_operand_take = '0;
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin

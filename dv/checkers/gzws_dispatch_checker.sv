@@ -228,6 +228,11 @@ module gzws_dispatch_checker
     assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid[unit] |-> payload_match[unit])
     else $error("dispatch payload differs from the collector taken");
 
+    a_queue_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dispatch_valid[unit] == (expected_count[unit] != '0))
+    else $error("dispatch queue lost or repeated a sub-warp");
+
     a_payload_lanes :
     assert property (@(posedge clk) disable iff (!rst_n)
         dispatch_valid[unit] |-> dispatch_subwarp[unit].lane_valid != '0)

@@ -37,6 +37,8 @@ module gzws_operand_checker
   logic [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]                              age_broken;
   logic [NUM_EXEC_UNITS-1:0]                                                  take_twice;
   logic [NUM_COLLECTORS-1:0]                                                  grant_without_read;
+  logic                                                                       bound_read_wins;
+  logic                                                                       write_wins;
 
   function automatic logic slice_write(int slice, logic [BANK_W-1:0] bank, lanes_t lanes,
                                        logic [NUM_LANES-1:0][NUM_BANKS-1:0] write_valid);
@@ -127,6 +129,29 @@ module gzws_operand_checker
     end
   end
 
+  // reads meeting writes, with the read at its wait bound or below it
+  always_comb begin
+    bound_read_wins = 1'b0;
+    write_wins = 1'b0;
+    for (int collector = 0; collector < NUM_COLLECTORS; collector++) begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int source = 0; source < NUM_SOURCES; source++) begin
+          if (collector_arbiter_pending[collector][slice][source] &&
+              arbiter_collector_grant[collector][slice][source] &&
+              lost_q[collector][slice][source] == LOST_LIMIT) begin
+            bound_read_wins = 1'b1;
+          end
+          if (collector_arbiter_pending[collector][slice][source] &&
+              blocked[collector][slice][source] &&
+              !arbiter_collector_grant[collector][slice][source] &&
+              lost_q[collector][slice][source] < LOST_LIMIT) begin
+            write_wins = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // bank ports
   a_one_access_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,6 +226,12 @@ module gzws_operand_checker
 
   c_read_wait_bound :
   cover property (@(posedge clk) disable iff (!rst_n) operand_writeback_bank_urgent != '0);
+
+  c_bound_read_beats_write :
+  cover property (@(posedge clk) disable iff (!rst_n) bound_read_wins);
+
+  c_write_beats_read :
+  cover property (@(posedge clk) disable iff (!rst_n) write_wins);
 
   c_alloc_on_take :
   cover property (@(posedge clk) disable iff (!rst_n)
