@@ -47,9 +47,13 @@ Pipeline
    * - C2 dispatch
      - complete collector moved into the unit's dispatch queue, collector free
        for a new sub-warp in the same cycle
-   * - W0 writeback
-     - bank write arbitration, bank write, scoreboard release, credit return,
-       branch merge
+   * - W0 take
+     - record taken into the write slots of its banks, branch merge
+   * - W1 write
+     - slot writes into banks that have no urgent read
+   * - W2 retire
+     - oldest complete record of each port retired, scoreboard release,
+       credit return
 
 Eligibility is registered, so the scoreboard lookup never sits on the pick
 path. A warp picked in cycle *t* is not picked in *t* + 1 or *t* + 2, which
@@ -86,7 +90,9 @@ Units
    * - ``gzws_dispatch``
      - per-unit dispatch queues, age order, LSU order per warp
    * - ``gzws_writeback``
-     - record skids, bank write arbitration, releases, branch records
+     - record skids, acceptance, retirement order per port, releases, branch records
+   * - ``gzws_write_slots``
+     - write slots per bank, bank write ports, launch register writes
    * - ``gzws_csr``
      - APB registers
    * - ``gzws_ram_1rw``, ``gzws_rr_arbiter``, ``gzws_fifo``
@@ -112,19 +118,80 @@ behind a stream of writes. In variant R every lane of a sub-warp reads the same
 bank, so one arbiter per bank serves all lanes.
 
 In variant C the rows differ by lane, so arbitration is per lane and per bank
-and an operand completes lane by lane. A writeback record is still accepted
-only when every valid lane wins its bank in the same cycle. With packed
-sub-warps whose lanes carry different rows, one urgent read in any lane then
-refuses the whole record, and a launch register write, which takes only banks
-that no record wants, can wait for a long time. Per-lane write queues, with the
-scoreboard count released after the record's last lane, remove both effects
-and are not built yet.
+and an operand completes lane by lane.
+
+Writeback
+---------
+
+Each unit port has a two-entry skid with a registered ready. On the way into
+the skid a record is decoded into the slot queues it needs, so acceptance later
+compares flags only. Writes wait in write slots, ``WRITE_SLOT_DEPTH`` entries
+per queue. In variant R all lanes of a record write one bank, so there is one
+queue per bank and an entry holds the address, the lane mask and the data of
+every lane. In variant C the lanes of a record can write different banks, so
+there is one queue per lane and bank and an entry holds one word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - take
+     - a record is taken from its skid when its port has a free retirement
+       entry and, for a write, every slot queue it needs has a free entry by
+       the registered counts; records of different units that need a common
+       queue are taken one per cycle in a rotating unit order
+   * - write
+     - each bank writes the head of its own queue unless an urgent read or an
+       overdue launch write holds the bank, so a held write never delays
+       writes to other banks
+   * - retire
+     - the oldest record of each port retires in the cycle after its last
+       write, one per port and cycle, and only then releases its pending-write
+       count, returns its unit credit and counts down its warp's outstanding
+       sub-warps
+
+Bank writes come from the registered slot heads, so the read grant of the bank
+arbiter waits only on flops and on the urgent flags, never on the skids or the
+acceptance logic. In variant R a slot head is held when any of its lanes has an
+urgent read on the bank.
+
+Each taken record gets an entry in its port's retirement queue (four entries)
+holding the warp, the destination, the write flag and one pending bit per
+slot queue column (one bit in variant R, one per lane in variant C). Every slot
+entry carries the port and retirement index of its record, and its write clears
+that bit. Without conflicts a record is written in the cycle after it is taken
+and retires in the cycle after that. Two records of one port whose last writes
+land in the same cycle, such as two sub-warps of one build C instruction, retire
+in consecutive cycles, so a register count is never asked to drop by two in one
+cycle. Branch records and records without a write take no slot but pass through
+the same queue, so they retire in their port's order as well. The taken bits of
+a branch record go to the reconvergence unit when the record is taken, one
+branch record per cycle.
+
+The scoreboard keeps a count per warp of records that the units still owe. It
+is raised by *k* at issue and lowered when writeback takes a record. A record
+for a warp that owes none is taken from its skid, dropped and reported as
+``RECORD_IDLE_WARP``. The outstanding count cannot serve this check, because
+after the last record is taken it stays nonzero until that record's writes are
+done, and a repeated copy would pass.
+
+A launch register beat writes one register of one row in every lane, so it
+needs the same bank in all lanes in one cycle. It bypasses the slots and is
+written in a cycle in which no lane has an urgent read on its bank and no slot
+queue of that bank holds an entry. Once it has waited ``LAUNCH_WAIT_LIMIT``
+cycles it is overdue. The slot writes of its bank are then held in every lane
+and the launch write goes in the first cycle without an urgent read on that
+bank. The writes are held in every lane, not only in the lanes with an urgent
+read, because writes in the other lanes would push their reads back until
+those became urgent in turn.
 
 Hazards
 -------
 
 A pending-write count per warp and register is set to *k* at issue and counts
-down once per record. An instruction issues only when its sources and
+down once per retired record, so it reaches zero only after every lane of the
+instruction has been written. An instruction issues only when its sources and
 destination have no pending write and its destination is not an unread source
 of an earlier instruction of the same warp still in the former or a collector.
 These three checks make every bank read see exactly the writes that precede it

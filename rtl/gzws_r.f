@@ -16,6 +16,7 @@ rtl/gzws_bank_arbiter.sv
 rtl/gzws_regfile.sv
 rtl/gzws_operand.sv
 rtl/gzws_dispatch.sv
+rtl/gzws_write_slots.sv
 rtl/gzws_writeback.sv
 rtl/gzws_csr.sv
 rtl/gzws_top.sv

@@ -12,6 +12,8 @@ module gzws_scoreboard
     /* verilator lint_on UNUSEDSIGNAL */
     input  source_read_t [  FORMER_READS-1:0] former_scoreboard_reads,
     input  source_read_t [ OPERAND_READS-1:0] operand_scoreboard_reads,
+    input  logic         [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_valid,
+    input  warp_t        [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_warp,
     input  logic         [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
     input  release_t     [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
     input  logic                              launch_warp_start_valid,
@@ -20,7 +22,8 @@ module gzws_scoreboard
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         [     NUM_WARPS-1:0] scoreboard_sched_pass,
     output logic         [     NUM_WARPS-1:0] scoreboard_sched_long_wait,
-    output logic         [     NUM_WARPS-1:0] scoreboard_warp_drained
+    output logic         [     NUM_WARPS-1:0] scoreboard_warp_drained,
+    output logic         [     NUM_WARPS-1:0] scoreboard_writeback_owed
 );
 
   localparam int UNREAD_READS = FORMER_READS + OPERAND_READS;
@@ -39,6 +42,9 @@ module gzws_scoreboard
   outstanding_t [   NUM_WARPS-1:0] outstanding_q;
   outstanding_t [   NUM_WARPS-1:0] outstanding_d;
   logic         [   NUM_WARPS-1:0] outstanding_enable;
+  outstanding_t [   NUM_WARPS-1:0] owed_q;
+  outstanding_t [   NUM_WARPS-1:0] owed_d;
+  logic         [   NUM_WARPS-1:0] owed_enable;
 
   logic                            issue_exec_s1;
   logic                            issue_write_s1;
@@ -154,6 +160,46 @@ module gzws_scoreboard
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
       scoreboard_warp_drained[warp] = outstanding_q[warp] == '0;
+    end
+  end
+
+  // records not yet taken by writeback per warp, which is what the idle-record check needs
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      logic [RELEASE_COUNT_W-1:0] taken;
+      logic                       added;
+      taken = '0;
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (writeback_scoreboard_taken_valid[unit] &&
+            writeback_scoreboard_taken_warp[unit] == warp_t'(warp)) begin
+          taken = taken + 1'b1;
+        end
+      end
+      added = issue_exec_s1 && sched_issue_s1.warp == warp_t'(warp);
+      owed_d[warp] = owed_q[warp] - OUTSTANDING_W'(taken) +
+          (added ? OUTSTANDING_W'(sched_issue_s1.count) : '0);
+      owed_enable[warp] = added || taken != '0 || launch_clear[warp];
+      if (launch_clear[warp]) begin
+        owed_d[warp] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (owed_enable[warp]) begin
+          owed_q[warp] <= owed_d[warp];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      scoreboard_writeback_owed[warp] = owed_q[warp] != '0;
     end
   end
 

@@ -67,6 +67,7 @@ module gzws_top
   logic          [NUM_WARPS-1:0]                       scoreboard_sched_pass;
   logic          [NUM_WARPS-1:0]                       scoreboard_sched_long_wait;
   logic          [NUM_WARPS-1:0]                       scoreboard_warp_drained;
+  logic          [NUM_WARPS-1:0]                       scoreboard_writeback_owed;
 
   // reconvergence
   logic          [NUM_WARPS-1:0]                       reconv_sched_ready;
@@ -107,6 +108,8 @@ module gzws_top
   logic                                                writeback_reconv_branch_valid;
   branch_record_t                                      writeback_reconv_branch;
   errors_t                                             writeback_csr_error;
+  logic          [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_valid;
+  warp_t         [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_warp;
 
   gzws_launch u_launch (
       .clk                    (clk),
@@ -174,13 +177,16 @@ module gzws_top
       .sched_issue_s1                    (sched_issue_s1),
       .former_scoreboard_reads           (former_scoreboard_reads),
       .operand_scoreboard_reads          (operand_scoreboard_reads),
+      .writeback_scoreboard_taken_valid  (writeback_scoreboard_taken_valid),
+      .writeback_scoreboard_taken_warp   (writeback_scoreboard_taken_warp),
       .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
       .writeback_scoreboard_release      (writeback_scoreboard_release),
       .launch_warp_start_valid           (launch_warp_start_valid),
       .launch_warp_start                 (launch_warp_start),
       .scoreboard_sched_pass             (scoreboard_sched_pass),
       .scoreboard_sched_long_wait        (scoreboard_sched_long_wait),
-      .scoreboard_warp_drained           (scoreboard_warp_drained)
+      .scoreboard_warp_drained           (scoreboard_warp_drained),
+      .scoreboard_writeback_owed         (scoreboard_writeback_owed)
   );
 
   gzws_reconv u_reconv (
@@ -267,7 +273,9 @@ module gzws_top
       .writeback_operand_write_valid     (writeback_operand_write_valid),
       .writeback_operand_write_address   (writeback_operand_write_address),
       .writeback_operand_write_data      (writeback_operand_write_data),
-      .scoreboard_warp_drained           (scoreboard_warp_drained),
+      .scoreboard_writeback_owed         (scoreboard_writeback_owed),
+      .writeback_scoreboard_taken_valid  (writeback_scoreboard_taken_valid),
+      .writeback_scoreboard_taken_warp   (writeback_scoreboard_taken_warp),
       .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
       .writeback_scoreboard_release      (writeback_scoreboard_release),
       .writeback_sched_credit_return     (writeback_sched_credit_return),

@@ -13,7 +13,9 @@ module gzws_writeback
     output logic [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_valid,
     output logic [NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] writeback_operand_write_address,
     output data_t [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_data,
-    input logic [NUM_WARPS-1:0] scoreboard_warp_drained,
+    input logic [NUM_WARPS-1:0] scoreboard_writeback_owed,
+    output logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_valid,
+    output warp_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_warp,
     output logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
     output release_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
     output logic [NUM_EXEC_UNITS-1:0] writeback_sched_credit_return,
@@ -24,47 +26,89 @@ module gzws_writeback
 
   localparam int SKID_DEPTH = 2;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1;
+  localparam int SLICE_LANES = NUM_LANES / NUM_SLICES;
+  localparam int RETIRE_DEPTH = 4;
+  localparam int RETIRE_INDEX_W = $clog2(RETIRE_DEPTH);
+  localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1);
+  localparam int TAG_W = EXEC_UNIT_W + RETIRE_INDEX_W;
 
   typedef logic [EXEC_UNIT_W-1:0] unit_index_t;
-  typedef logic [BANK_W-1:0] bank_t;
-  typedef logic [BANK_ADDR_W-1:0] bank_address_t;
+  typedef logic [RETIRE_INDEX_W-1:0] retire_index_t;
+  typedef logic [NUM_SLICES-1:0][NUM_BANKS-1:0] slot_mask_t;
+  typedef logic [NUM_SLICES-1:0] slices_t;
+
+  // a record in the skid carries the slot queues it needs, decoded on the way in
+  typedef struct packed {
+    writeback_t record;
+    slot_mask_t need;
+  } skid_entry_t;
 
   // skids
-  logic          [NUM_EXEC_UNITS-1:0]                     skid_ready_q;
-  logic          [NUM_EXEC_UNITS-1:0]                     skid_push;
-  logic          [NUM_EXEC_UNITS-1:0]                     skid_pop;
-  logic          [NUM_EXEC_UNITS-1:0]                     skid_valid;
-  writeback_t    [NUM_EXEC_UNITS-1:0]                     skid_head;
-  logic          [NUM_EXEC_UNITS-1:0][  SKID_COUNT_W-1:0] skid_count;
+  skid_entry_t   [NUM_EXEC_UNITS-1:0]                                skid_push_data;
+  logic          [NUM_EXEC_UNITS-1:0]                                skid_ready_q;
+  logic          [NUM_EXEC_UNITS-1:0]                                skid_push;
+  logic          [NUM_EXEC_UNITS-1:0]                                skid_pop;
+  logic          [NUM_EXEC_UNITS-1:0]                                skid_valid;
+  skid_entry_t   [NUM_EXEC_UNITS-1:0]                                skid_entry;
+  writeback_t    [NUM_EXEC_UNITS-1:0]                                skid_head;
+  slot_mask_t    [NUM_EXEC_UNITS-1:0]                                skid_need;
+  logic          [NUM_EXEC_UNITS-1:0][  SKID_COUNT_W-1:0]            skid_count;
 
   // record classes
-  logic          [NUM_EXEC_UNITS-1:0]                     record_drop;
-  logic          [NUM_EXEC_UNITS-1:0]                     branch_request;
-  logic          [NUM_EXEC_UNITS-1:0]                     write_request;
-  logic          [NUM_EXEC_UNITS-1:0]                     plain_request;
-  logic          [NUM_EXEC_UNITS-1:0]                     branch_accept;
-  logic          [NUM_EXEC_UNITS-1:0]                     write_accept;
-  logic          [NUM_EXEC_UNITS-1:0]                     record_accept;
-  unit_index_t                                            branch_index;
-  logic                                                   branch_any;
+  logic          [NUM_EXEC_UNITS-1:0]                                record_drop;
+  logic          [NUM_EXEC_UNITS-1:0]                                branch_request;
+  logic          [NUM_EXEC_UNITS-1:0]                                write_request;
+  logic          [NUM_EXEC_UNITS-1:0]                                plain_request;
+  logic          [NUM_EXEC_UNITS-1:0]                                branch_accept;
+  logic          [NUM_EXEC_UNITS-1:0]                                write_accept;
+  logic          [NUM_EXEC_UNITS-1:0]                                record_accept;
+  unit_index_t                                                       branch_index;
+  logic                                                              branch_any;
 
-  // bank selection
-  bank_t         [NUM_EXEC_UNITS-1:0][     NUM_LANES-1:0] record_bank;
-  bank_address_t [NUM_EXEC_UNITS-1:0][     NUM_LANES-1:0] record_address;
-  logic          [NUM_EXEC_UNITS-1:0][     NUM_LANES-1:0] record_lane_write;
-  unit_index_t                                            write_priority_q;
-  logic          [NUM_EXEC_UNITS-1:0][NUM_EXEC_UNITS-1:0] precedes;
-  logic          [NUM_EXEC_UNITS-1:0]                     write_blocked;
-  logic          [NUM_EXEC_UNITS-1:0]                     write_first;
-  unit_index_t                                            write_first_index;
+  // slot acceptance
+  slot_mask_t                                                        slots_writeback_free;
+  logic          [NUM_EXEC_UNITS-1:0]                                slots_ok;
+  logic          [NUM_EXEC_UNITS-1:0]                                write_eligible;
+  unit_index_t                                                       write_priority_q;
+  logic          [NUM_EXEC_UNITS-1:0][NUM_EXEC_UNITS-1:0]            precedes;
+  logic          [NUM_EXEC_UNITS-1:0]                                write_first;
+  unit_index_t                                                       write_first_index;
+  logic          [NUM_EXEC_UNITS-1:0][         TAG_W-1:0]            record_tag;
+  slot_mask_t                                                        slots_writeback_done;
+  logic          [    NUM_SLICES-1:0][     NUM_BANKS-1:0][TAG_W-1:0] slots_writeback_done_tag;
 
-  // launch write
-  bank_t                                                  launch_bank;
-  bank_address_t                                          launch_address;
-  logic                                                   launch_blocked;
-  logic                                                   launch_accept;
+  // retirement in acceptance order per port
+  release_t      [NUM_EXEC_UNITS-1:0][  RETIRE_DEPTH-1:0]            retire_record_q;
+  slices_t       [NUM_EXEC_UNITS-1:0][  RETIRE_DEPTH-1:0]            retire_pending_q;
+  slices_t       [NUM_EXEC_UNITS-1:0][  RETIRE_DEPTH-1:0]            retire_pending_d;
+  slices_t       [NUM_EXEC_UNITS-1:0][  RETIRE_DEPTH-1:0]            retire_clear;
+  retire_index_t [NUM_EXEC_UNITS-1:0]                                retire_head_q;
+  retire_index_t [NUM_EXEC_UNITS-1:0]                                retire_tail_q;
+  logic          [NUM_EXEC_UNITS-1:0][RETIRE_COUNT_W-1:0]            retire_count_q;
+  logic          [NUM_EXEC_UNITS-1:0]                                retire_free;
+  logic          [NUM_EXEC_UNITS-1:0]                                retire;
 
-  logic                                                   idle_warp_error_q;
+  logic                                                              idle_warp_error_q;
+
+  // slot queues needed by an arriving record
+  always_comb begin
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      skid_push_data[unit].record = writeback_record[unit];
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          skid_push_data[unit].need[slice][bank] = writeback_record[unit].write &&
+              !writeback_record[unit].tag.branch &&
+              writeback_record[unit].lane_valid[slice*SLICE_LANES+:SLICE_LANES] != '0 &&
+              bank_of(
+            writeback_record[unit].tag.warp,
+            writeback_record[unit].lane_row[slice*SLICE_LANES],
+            writeback_record[unit].tag.dst_reg
+          ) == BANK_W'(bank);
+        end
+      end
+    end
+  end
 
   // skid buffers
   // ready is registered, so it is set only when a record pushed this cycle still leaves room
@@ -75,19 +119,21 @@ module gzws_writeback
 
     assign skid_push[unit] = writeback_valid[unit] && skid_ready_q[unit];
     assign skid_valid[unit] = !skid_empty;
+    assign skid_head[unit] = skid_entry[unit].record;
+    assign skid_need[unit] = skid_entry[unit].need;
     assign count_next = skid_count[unit] + SKID_COUNT_W'(skid_push[unit]) -
         SKID_COUNT_W'(skid_pop[unit]);
 
     gzws_fifo #(
-        .T    (writeback_t),
+        .T    (skid_entry_t),
         .DEPTH(SKID_DEPTH)
     ) u_skid (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (skid_push[unit]),
-        .push_data(writeback_record[unit]),
+        .push_data(skid_push_data[unit]),
         .pop      (skid_pop[unit]),
-        .pop_data (skid_head[unit]),
+        .pop_data (skid_entry[unit]),
         .empty    (skid_empty),
         .full     (unused_skid_full),
         .count    (skid_count[unit])
@@ -107,12 +153,13 @@ module gzws_writeback
   // record classes
   always_comb begin
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-      record_drop[unit] = skid_valid[unit] && scoreboard_warp_drained[skid_head[unit].tag.warp];
+      record_drop[unit] = skid_valid[unit] && !scoreboard_writeback_owed[skid_head[unit].tag.warp];
       branch_request[unit] = skid_valid[unit] && !record_drop[unit] && skid_head[unit].tag.branch;
       write_request[unit] = skid_valid[unit] && !record_drop[unit] &&
           !skid_head[unit].tag.branch && skid_head[unit].write;
       plain_request[unit] = skid_valid[unit] && !record_drop[unit] &&
           !skid_head[unit].tag.branch && !skid_head[unit].write;
+      retire_free[unit] = retire_count_q[unit] != RETIRE_COUNT_W'(RETIRE_DEPTH);
     end
   end
 
@@ -123,7 +170,7 @@ module gzws_writeback
   ) u_branch_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (branch_request),
+      .request    (branch_request & retire_free),
       .advance    (1'b1),
       .grant      (branch_accept),
       .grant_valid(branch_any),
@@ -136,24 +183,11 @@ module gzws_writeback
   assign writeback_reconv_branch.lane_row = skid_head[branch_index].lane_row;
   assign writeback_reconv_branch.taken = skid_head[branch_index].taken;
 
-  // bank and address per lane
+  // write records, taken when every slot queue they need has room
   always_comb begin
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        record_bank[unit][lane] = bank_of(skid_head[unit].tag.warp, skid_head[unit].lane_row[lane],
-                                          skid_head[unit].tag.dst_reg);
-        record_address[unit][lane] = bank_address(
-            skid_head[unit].tag.warp, skid_head[unit].lane_row[lane], skid_head[unit].tag.dst_reg);
-        record_lane_write[unit][lane] = write_request[unit] && skid_head[unit].lane_valid[lane];
-      end
-    end
-  end
-
-  // write priority
-  // one rotating order serves every bank, so the first record in that order wins all of its
-  // banks at once and two records can never hold each other off lane by lane
-  always_comb begin
-    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      slots_ok[unit] = (skid_need[unit] & ~slots_writeback_free) == '0;
+      write_eligible[unit] = write_request[unit] && retire_free[unit] && slots_ok[unit];
       for (int other = 0; other < NUM_EXEC_UNITS; other++) begin
         precedes[other][unit] = unit_index_t'(unit_index_t'(other) - write_priority_q) <
             unit_index_t'(unit_index_t'(unit) - write_priority_q);
@@ -161,24 +195,16 @@ module gzws_writeback
     end
   end
 
-  // a record is blocked by an urgent bank or by an earlier writer on any of its banks
+  // one writer per slot queue and cycle, in a rotating unit order
   always_comb begin
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-      write_blocked[unit] = 1'b0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (record_lane_write[unit][lane] &&
-            operand_writeback_bank_urgent[lane][record_bank[unit][lane]]) begin
-          write_blocked[unit] = 1'b1;
-        end
-        for (int other = 0; other < NUM_EXEC_UNITS; other++) begin
-          if (precedes[other][unit] && record_lane_write[unit][lane] &&
-              record_lane_write[other][lane] &&
-              record_bank[other][lane] == record_bank[unit][lane]) begin
-            write_blocked[unit] = 1'b1;
-          end
+      write_accept[unit] = write_eligible[unit];
+      for (int other = 0; other < NUM_EXEC_UNITS; other++) begin
+        if (precedes[other][unit] && write_eligible[other] &&
+            (skid_need[other] & skid_need[unit]) != '0) begin
+          write_accept[unit] = 1'b0;
         end
       end
-      write_accept[unit] = write_request[unit] && !write_blocked[unit];
     end
   end
 
@@ -207,73 +233,119 @@ module gzws_writeback
     end
   end
 
-  // launch write, only on banks that no unit record asks for
-  assign launch_bank = bank_of(
-      launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index
-  );
-  assign launch_address = bank_address(
-      launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index
-  );
-
   always_comb begin
-    launch_blocked = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (operand_writeback_bank_urgent[lane][launch_bank]) begin
-        launch_blocked = 1'b1;
-      end
-      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-        if (record_lane_write[unit][lane] && record_bank[unit][lane] == launch_bank) begin
-          launch_blocked = 1'b1;
-        end
-      end
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      record_tag[unit] = {unit_index_t'(unit), retire_tail_q[unit]};
     end
   end
 
-  assign launch_accept = launch_writeback_valid && !launch_blocked;
-  assign writeback_launch_ready = launch_accept;
-
-  // bank write ports
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        writeback_operand_write_valid[lane][bank] = 1'b0;
-        writeback_operand_write_address[lane][bank] = '0;
-        writeback_operand_write_data[lane][bank] = '0;
-        for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-          if (write_accept[unit] && skid_head[unit].lane_valid[lane] &&
-              record_bank[unit][lane] == bank_t'(bank)) begin
-            writeback_operand_write_valid[lane][bank] = 1'b1;
-            writeback_operand_write_address[lane][bank] =
-                writeback_operand_write_address[lane][bank] | record_address[unit][lane];
-            writeback_operand_write_data[lane][bank] =
-                writeback_operand_write_data[lane][bank] | skid_head[unit].data[lane];
-          end
-        end
-        if (launch_accept && launch_bank == bank_t'(bank)) begin
-          writeback_operand_write_valid[lane][bank] = 1'b1;
-          writeback_operand_write_address[lane][bank] =
-              writeback_operand_write_address[lane][bank] | launch_address;
-          writeback_operand_write_data[lane][bank] =
-              writeback_operand_write_data[lane][bank] | launch_writeback_write.data[lane];
-        end
-      end
-    end
-  end
+  gzws_write_slots #(
+      .TAG_W(TAG_W)
+  ) u_write_slots (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .writeback_slots_push           (write_accept),
+      .writeback_slots_need           (skid_need),
+      .writeback_slots_record         (skid_head),
+      .writeback_slots_tag            (record_tag),
+      .slots_writeback_free           (slots_writeback_free),
+      .slots_writeback_done           (slots_writeback_done),
+      .slots_writeback_done_tag       (slots_writeback_done_tag),
+      .launch_writeback_valid         (launch_writeback_valid),
+      .launch_writeback_write         (launch_writeback_write),
+      .writeback_launch_ready         (writeback_launch_ready),
+      .operand_writeback_bank_urgent  (operand_writeback_bank_urgent),
+      .writeback_operand_write_valid  (writeback_operand_write_valid),
+      .writeback_operand_write_address(writeback_operand_write_address),
+      .writeback_operand_write_data   (writeback_operand_write_data)
+  );
 
   // acceptance
-  assign record_accept = write_accept | branch_accept | plain_request;
+  assign record_accept = write_accept | branch_accept | (plain_request & retire_free);
   assign skid_pop = record_accept | record_drop;
+  assign writeback_scoreboard_taken_valid = record_accept;
 
   always_comb begin
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-      writeback_scoreboard_release_valid[unit] = record_accept[unit];
-      writeback_scoreboard_release[unit].warp = skid_head[unit].tag.warp;
-      writeback_scoreboard_release[unit].register_index = skid_head[unit].tag.dst_reg;
-      writeback_scoreboard_release[unit].write = write_request[unit];
+      writeback_scoreboard_taken_warp[unit] = skid_head[unit].tag.warp;
     end
   end
 
-  assign writeback_sched_credit_return = record_accept;
+  // slices still to be written per retirement entry
+  always_comb begin
+    retire_clear = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (slots_writeback_done[slice][bank]) begin
+          retire_clear[slots_writeback_done_tag[slice][bank][TAG_W-1-:EXEC_UNIT_W]]
+                      [slots_writeback_done_tag[slice][bank][RETIRE_INDEX_W-1:0]][slice] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    retire_pending_d = retire_pending_q & ~retire_clear;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (record_accept[unit]) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          retire_pending_d[unit][retire_tail_q[unit]][slice] =
+              write_accept[unit] && skid_need[unit][slice] != '0;
+        end
+      end
+    end
+  end
+
+  // a record retires once its writes are done, oldest first
+  always_comb begin
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      retire[unit] = retire_count_q[unit] != '0 &&
+          retire_pending_q[unit][retire_head_q[unit]] == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_pending_q <= '0;
+      retire_head_q <= '0;
+      retire_tail_q <= '0;
+      retire_count_q <= '0;
+    end else begin
+      retire_pending_q <= retire_pending_d;
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (record_accept[unit]) begin
+          retire_tail_q[unit] <= retire_tail_q[unit] + 1'b1;
+        end
+        if (retire[unit]) begin
+          retire_head_q[unit] <= retire_head_q[unit] + 1'b1;
+        end
+        if (record_accept[unit] != retire[unit]) begin
+          retire_count_q[unit] <= record_accept[unit] ? retire_count_q[unit] + 1'b1 :
+              retire_count_q[unit] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (record_accept[unit]) begin
+        retire_record_q[unit][retire_tail_q[unit]].warp <= skid_head[unit].tag.warp;
+        retire_record_q[unit][retire_tail_q[unit]].register_index <= skid_head[unit].tag.dst_reg;
+        retire_record_q[unit][retire_tail_q[unit]].write <= write_request[unit];
+      end
+    end
+  end
+
+  // releases
+  always_comb begin
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      writeback_scoreboard_release_valid[unit] = retire[unit];
+      writeback_scoreboard_release[unit] = retire_record_q[unit][retire_head_q[unit]];
+    end
+  end
+
+  assign writeback_sched_credit_return = retire;
 
   // record for an idle warp
   always_ff @(posedge clk or negedge rst_n) begin

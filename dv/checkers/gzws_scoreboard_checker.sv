@@ -6,6 +6,8 @@ module gzws_scoreboard_checker
     // the checker looks at a few fields of each record
     /* verilator lint_off UNUSEDSIGNAL */
     input issue_t sched_issue_s1,
+    input logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_valid,
+    input warp_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_warp,
     input logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
     input release_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
     input logic launch_warp_start_valid,
@@ -14,6 +16,7 @@ module gzws_scoreboard_checker
     input count_t count_q[NUM_WARPS][NUM_REGS],
     input logic [NUM_REGS-1:0] long_q[NUM_WARPS],
     input logic [NUM_WARPS-1:0][OUTSTANDING_W-1:0] outstanding_q,
+    input logic [NUM_WARPS-1:0][OUTSTANDING_W-1:0] owed_q,
     input logic issue_exec_s1,
     input logic issue_write_s1
 );
@@ -25,6 +28,8 @@ module gzws_scoreboard_checker
   localparam int OUTSTANDING_MAX = (1 << OUTSTANDING_W) - 1;
 
   logic [NUM_WARPS-1:0][RELEASE_COUNT_W-1:0] returned;
+  logic [NUM_WARPS-1:0][RELEASE_COUNT_W-1:0] taken;
+  logic [NUM_WARPS-1:0]                      count_above_outstanding;
   logic [NUM_WARPS-1:0][    OUTSTANDING_W:0] outstanding_sum;
   logic [NUM_WARPS-1:0]                      warp_state_busy;
   logic                                      long_without_count;
@@ -35,12 +40,18 @@ module gzws_scoreboard_checker
     count_above_rows   = 1'b0;
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
       returned[warp] = '0;
+      taken[warp] = '0;
       for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
         if (writeback_scoreboard_release_valid[unit] &&
             writeback_scoreboard_release[unit].warp == warp_t'(warp)) begin
           returned[warp] = returned[warp] + 1'b1;
         end
+        if (writeback_scoreboard_taken_valid[unit] &&
+            writeback_scoreboard_taken_warp[unit] == warp_t'(warp)) begin
+          taken[warp] = taken[warp] + 1'b1;
+        end
       end
+      count_above_outstanding[warp] = 1'b0;
       outstanding_sum[warp] = (OUTSTANDING_W + 1)'(outstanding_q[warp]) +
           ((issue_exec_s1 && sched_issue_s1.warp == warp_t'(warp)) ?
           (OUTSTANDING_W + 1)'(sched_issue_s1.count) : '0);
@@ -50,6 +61,8 @@ module gzws_scoreboard_checker
             (long_q[warp][register_index] && count_q[warp][register_index] == '0);
         count_above_rows = count_above_rows || count_q[warp][register_index] > count_t'(ROWS);
         warp_state_busy[warp] = warp_state_busy[warp] || count_q[warp][register_index] != '0;
+        count_above_outstanding[warp] = count_above_outstanding[warp] ||
+            OUTSTANDING_W'(count_q[warp][register_index]) > outstanding_q[warp];
       end
     end
   end
@@ -98,6 +111,21 @@ module gzws_scoreboard_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       OUTSTANDING_W'(returned[warp]) <= outstanding_q[warp]);
 
+    // records are taken before they retire, so nothing is owed or pending once a warp drains
+    a_owed_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      OUTSTANDING_W'(taken[warp]) <= owed_q[warp]);
+
+    a_owed_within_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[warp] <= outstanding_q[warp]);
+
+    a_count_within_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) !count_above_outstanding[warp]);
+
+    a_drained_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding_q[warp] == '0 |-> owed_q[warp] == '0 && !warp_state_busy[warp]);
+
     a_outstanding_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
       outstanding_sum[warp] <= (OUTSTANDING_W + 1)'(OUTSTANDING_MAX));
@@ -106,7 +134,7 @@ module gzws_scoreboard_checker
     a_launch_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       launch_warp_start_valid && launch_warp_start.warp == warp_t'(warp) |->
-        outstanding_q[warp] == '0 && !warp_state_busy[warp]);
+        outstanding_q[warp] == '0 && owed_q[warp] == '0 && !warp_state_busy[warp]);
 
   end
 

@@ -15,6 +15,10 @@ module gzws_top_checker
     input logic           [NUM_EXEC_UNITS-1:0] writeback_valid,
     input logic           [NUM_EXEC_UNITS-1:0] writeback_ready,
     input writeback_t     [NUM_EXEC_UNITS-1:0] writeback_record,
+    input logic           [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
+    input release_t       [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
+    input logic           [NUM_EXEC_UNITS-1:0] writeback_sched_credit_return,
+    input logic           [     NUM_WARPS-1:0] scoreboard_warp_drained,
     input logic                                writeback_reconv_branch_valid,
     input branch_record_t                      writeback_reconv_branch,
     input logic                                done_valid,
@@ -29,6 +33,10 @@ module gzws_top_checker
   logic       [NUM_WARPS-1:0] in_collectors;
   logic                       issue_exit;
   logic                       issue_branch;
+  logic                       issue_exec;
+  int                         in_unit_q            [NUM_WARPS][NUM_EXEC_UNITS];
+  logic       [NUM_WARPS-1:0] credit_owed;
+  logic                       credit_underflow;
   /* verilator lint_off UNUSEDSIGNAL */
   writeback_t                 alu_record;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -37,7 +45,55 @@ module gzws_top_checker
       sched_issue_s1.instr.opcode == CTRL_EXIT;
   assign issue_branch = sched_issue_valid_s1 && sched_issue_s1.instr.unit == UNIT_ALU &&
       sched_issue_s1.instr.branch;
+  assign issue_exec = sched_issue_valid_s1 && is_exec_unit(sched_issue_s1.instr.unit);
   assign alu_record = writeback_record[AluPort];
+
+  // sub-warps charged to each unit per warp, returned by retirement
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (in_unit_q[warp, unit]) in_unit_q[warp][unit] = 0;
+    end else begin
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (writeback_sched_credit_return[unit]) begin
+          in_unit_q[writeback_scoreboard_release[unit].warp][unit]--;
+        end
+      end
+      if (issue_exec) begin
+        in_unit_q[sched_issue_s1.warp][int'(sched_issue_s1.instr.unit)] +=
+            int'(sched_issue_s1.count);
+      end
+    end
+  end
+
+  always_comb begin
+    credit_underflow = 1'b0;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (writeback_sched_credit_return[unit] &&
+          in_unit_q[writeback_scoreboard_release[unit].warp][unit] <= 0) begin
+        credit_underflow = 1'b1;
+      end
+    end
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      credit_owed[warp] = 1'b0;
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        credit_owed[warp] |= in_unit_q[warp][unit] != 0;
+      end
+    end
+  end
+
+  // credits and drain agree
+  a_credit_return_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) !credit_underflow)
+  else $error("unit credit returned for a sub-warp never charged");
+
+  a_release_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_scoreboard_release_valid == writeback_sched_credit_return)
+  else $error("release without its credit return");
+
+  a_drained_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (scoreboard_warp_drained & credit_owed) == '0)
+  else $error("warp drained with unit credits still charged");
 
   always_comb begin
     in_collectors = '0;

@@ -3,8 +3,11 @@
 module gzws_writeback_checker
   import gzws_pkg::*;
 #(
-    parameter  int SKID_DEPTH   = 2,
-    localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1)
+    parameter  int SKID_DEPTH     = 2,
+    parameter  int RETIRE_DEPTH   = 4,
+    localparam int SKID_COUNT_W   = $clog2(SKID_DEPTH + 1),
+    localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1),
+    localparam int NUM_SLICES     = (VARIANT == VARIANT_C) ? NUM_LANES : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,11 +17,12 @@ module gzws_writeback_checker
     input logic launch_writeback_valid,
     input launch_write_t launch_writeback_write,
     input logic writeback_launch_ready,
-    input logic [NUM_LANES-1:0][NUM_BANKS-1:0] operand_writeback_bank_urgent,
     input logic [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_valid,
     input logic [NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] writeback_operand_write_address,
     input data_t [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_data,
-    input logic [NUM_WARPS-1:0] scoreboard_warp_drained,
+    input logic [NUM_WARPS-1:0] scoreboard_writeback_owed,
+    input logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_valid,
+    input warp_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_warp,
     input logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
     input release_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
     input logic [NUM_EXEC_UNITS-1:0] writeback_sched_credit_return,
@@ -29,83 +33,40 @@ module gzws_writeback_checker
     input logic [NUM_EXEC_UNITS-1:0] skid_push,
     input logic [NUM_EXEC_UNITS-1:0] skid_pop,
     input writeback_t [NUM_EXEC_UNITS-1:0] skid_head,
+    input logic [NUM_EXEC_UNITS-1:0][NUM_SLICES-1:0][NUM_BANKS-1:0] skid_need,
     input logic [NUM_EXEC_UNITS-1:0][SKID_COUNT_W-1:0] skid_count,
     input logic [NUM_EXEC_UNITS-1:0] record_drop,
     input logic [NUM_EXEC_UNITS-1:0] write_request,
+    input logic [NUM_EXEC_UNITS-1:0] plain_request,
     input logic [NUM_EXEC_UNITS-1:0] write_accept,
     input logic [NUM_EXEC_UNITS-1:0] branch_accept,
-    input logic [NUM_EXEC_UNITS-1:0] record_accept
+    input logic [NUM_EXEC_UNITS-1:0] record_accept,
+    input logic [NUM_EXEC_UNITS-1:0] slots_ok,
+    input logic [NUM_EXEC_UNITS-1:0] retire_free,
+    input logic [NUM_EXEC_UNITS-1:0][RETIRE_COUNT_W-1:0] retire_count_q,
+    input logic [NUM_EXEC_UNITS-1:0][RETIRE_DEPTH-1:0][NUM_SLICES-1:0] retire_pending_q,
+    input logic [NUM_EXEC_UNITS-1:0][RETIRE_DEPTH-1:0][NUM_SLICES-1:0] retire_pending_d
 );
 
-  logic [     NUM_LANES-1:0][NUM_BANKS-1:0] writer_overlap;
-  logic [     NUM_LANES-1:0][NUM_BANKS-1:0] writer_any;
-  logic [NUM_EXEC_UNITS-1:0]                record_whole;
-  logic                                     launch_whole;
-  logic                                     launch_clear;
-  logic [NUM_EXEC_UNITS-1:0]                branch_payload;
-  logic                                     unused_other_errors;
-  logic                                     write_held_by_read;
+  typedef struct {
+    writeback_t record;
+    lanes_t     left;
+  } accepted_t;
+
+  accepted_t accepted[NUM_EXEC_UNITS][$];
+
+  logic [NUM_EXEC_UNITS-1:0] branch_payload;
+  logic [NUM_EXEC_UNITS-1:0] completions_paired;
+  logic [NUM_SLICES-1:0][NUM_BANKS-1:0] queue_writers_ok;
+  logic unused_other_errors;
 
   assign unused_other_errors = ^{
       writeback_csr_error[NUM_ERRORS-1:ERR_RECORD_IDLE_WARP+1],
       writeback_csr_error[ERR_RECORD_IDLE_WARP-1:0]
   };
 
-  function automatic int bank_index(warp_t warp, row_t row, reg_t register_index);
-    return int'(bank_of(warp, row, register_index));
-  endfunction
-
-  // one lane of a write landed at its own bank, address and data
-  function automatic logic lane_written(int lane, warp_t warp, row_t row, reg_t register_index,
-                                        data_t data);
-    int bank;
-    bank = bank_index(warp, row, register_index);
-    return writeback_operand_write_valid[lane][bank] &&
-        writeback_operand_write_address[lane][bank] == bank_address(
-        warp, row, register_index
-    ) && writeback_operand_write_data[lane][bank] == data;
-  endfunction
-
-  // writers per bank
   always_comb begin
-    writer_overlap = '0;
-    writer_any = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        int writers;
-        writers = 0;
-        for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-          writers += int'(write_accept[unit] && skid_head[unit].lane_valid[lane] &&
-                          bank_index(skid_head[unit].tag.warp, skid_head[unit].lane_row[lane],
-                                     skid_head[unit].tag.dst_reg) == bank);
-        end
-        writers += int'(writeback_launch_ready && bank_index(
-            launch_writeback_write.warp,
-            launch_writeback_write.row,
-            launch_writeback_write.register_index
-        ) == bank);
-        writer_overlap[lane][bank] = writers > 1;
-        writer_any[lane][bank] = writers > 0;
-      end
-    end
-  end
-
-  // accepted records land whole
-  always_comb begin
-    record_whole   = '1;
-    branch_payload = '0;
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (skid_head[unit].lane_valid[lane] && !lane_written(
-                lane,
-                skid_head[unit].tag.warp,
-                skid_head[unit].lane_row[lane],
-                skid_head[unit].tag.dst_reg,
-                skid_head[unit].data[lane]
-            )) begin
-          record_whole[unit] = 1'b0;
-        end
-      end
       branch_payload[unit] = skid_head[unit].tag.branch &&
           writeback_reconv_branch.warp == skid_head[unit].tag.warp &&
           writeback_reconv_branch.lane_valid == skid_head[unit].lane_valid &&
@@ -114,72 +75,117 @@ module gzws_writeback_checker
     end
   end
 
-  // launch write whole and clear of unit records
+  // at most one record enters each slot queue per cycle
   always_comb begin
-    launch_whole = 1'b1;
-    launch_clear = 1'b1;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (!lane_written(
-              lane,
-              launch_writeback_write.warp,
-              launch_writeback_write.row,
-              launch_writeback_write.register_index,
-              launch_writeback_write.data[lane]
-          )) begin
-        launch_whole = 1'b0;
-      end
-      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-        if (write_request[unit] && skid_head[unit].lane_valid[lane] && bank_index(
-                skid_head[unit].tag.warp,
-                skid_head[unit].lane_row[lane],
-                skid_head[unit].tag.dst_reg
-            ) == bank_index(
-                launch_writeback_write.warp,
-                launch_writeback_write.row,
-                launch_writeback_write.register_index
-            )) begin
-          launch_clear = 1'b0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        int writers;
+        writers = 0;
+        for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+          writers += int'(write_accept[unit] && skid_need[unit][slice][bank]);
         end
+        queue_writers_ok[slice][bank] = writers <= 1;
       end
     end
   end
 
-  // record writes refused by an urgent read
+  // records of one port whose last writes land in the same cycle
   always_comb begin
-    write_held_by_read = 1'b0;
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      int completed;
+      completed = 0;
+      for (int entry = 0; entry < RETIRE_DEPTH; entry++) begin
+        completed += int'(retire_pending_q[unit][entry] != '0 &&
+                          retire_pending_d[unit][entry] == '0);
+      end
+      completions_paired[unit] = completed >= 2;
+    end
+  end
+
+  // model of the taken records: each lane must be written exactly once, at its own bank,
+  // address and data, before its record retires, and records retire in the order taken
+  function automatic logic launch_lane(int lane, int bank);
+    return writeback_launch_ready && bank == int'(bank_of(
+        launch_writeback_write.warp,
+        launch_writeback_write.row,
+        launch_writeback_write.register_index
+    )) && writeback_operand_write_address[lane][bank] == bank_address(
+        launch_writeback_write.warp,
+        launch_writeback_write.row,
+        launch_writeback_write.register_index
+    ) && writeback_operand_write_data[lane][bank] == launch_writeback_write.data[lane];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) accepted[unit].delete();
+    end else begin
+      // retirement, judged before this cycle's writes
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (writeback_scoreboard_release_valid[unit]) begin
+          if (accepted[unit].size() == 0) begin
+            $error("port %0d retired a record it never took", unit);
+          end else begin
+            accepted_t oldest;
+            oldest = accepted[unit].pop_front();
+            if (oldest.left != '0) begin
+              $error("port %0d retired a record with lanes %h unwritten", unit, oldest.left);
+            end
+            if (writeback_scoreboard_release[unit].warp != oldest.record.tag.warp ||
+                writeback_scoreboard_release[unit].register_index != oldest.record.tag.dst_reg ||
+                writeback_scoreboard_release[unit].write !=
+                (oldest.record.write && !oldest.record.tag.branch)) begin
+              $error("port %0d retired out of order", unit);
+            end
+          end
+        end
+      end
+
+      // bank writes
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (write_request[unit] && skid_head[unit].lane_valid[lane] &&
-            operand_writeback_bank_urgent[lane][bank_index(
-                skid_head[unit].tag.warp,
-                skid_head[unit].lane_row[lane],
-                skid_head[unit].tag.dst_reg
-            )]) begin
-          write_held_by_read = 1'b1;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (writeback_operand_write_valid[lane][bank] && !launch_lane(lane, bank)) begin
+            int match_count;
+            match_count = 0;
+            for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+              foreach (accepted[unit][index]) begin
+                writeback_t record;
+                record = accepted[unit][index].record;
+                if (accepted[unit][index].left[lane] && int'(bank_of(
+                        record.tag.warp, record.lane_row[lane], record.tag.dst_reg
+                    )) == bank && writeback_operand_write_address[lane][bank] == bank_address(
+                        record.tag.warp, record.lane_row[lane], record.tag.dst_reg
+                    )) begin
+                  match_count++;
+                  accepted[unit][index].left[lane] = 1'b0;
+                  if (writeback_operand_write_data[lane][bank] != record.data[lane]) begin
+                    $error("lane %0d bank %0d written with the wrong data", lane, bank);
+                  end
+                end
+              end
+            end
+            if (match_count != 1) begin
+              $error("lane %0d bank %0d write matches %0d taken records", lane, bank, match_count);
+            end
+          end
+        end
+      end
+
+      // records taken in this cycle
+      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (record_accept[unit]) begin
+          accepted_t taken;
+          taken.record = skid_head[unit];
+          taken.left   = write_request[unit] ? skid_head[unit].lane_valid : '0;
+          accepted[unit].push_back(taken);
         end
       end
     end
   end
 
-  // bank writes
-  a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) writer_overlap == '0)
-  else $error("two writers on one bank");
-
-  a_no_urgent_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (writeback_operand_write_valid & operand_writeback_bank_urgent) == '0)
-  else $error("write to a bank held by an urgent read");
-
-  a_write_explained :
-  assert property (@(posedge clk) disable iff (!rst_n) writeback_operand_write_valid == writer_any)
-  else $error("bank write without an accepted writer");
-
-  // launch writes
-  a_launch_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      writeback_launch_ready |-> launch_writeback_valid && launch_whole && launch_clear)
-  else $error("launch write partial or on a bank a unit record wants");
+  a_queue_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_writers_ok == '1)
+  else $error("two records entered one slot queue in one cycle");
 
   a_launch_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,45 +220,47 @@ module gzws_writeback_checker
     else $error("writeback ready low with an empty skid");
 
     // acceptance
-    a_record_whole :
-    assert property (@(posedge clk) disable iff (!rst_n) write_accept[unit] |-> record_whole[unit])
-    else $error("record accepted without all of its lanes written");
+    a_accept_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        record_accept[unit] |-> retire_free[unit] && (!write_accept[unit] || slots_ok[unit]))
+    else $error("record taken without a retirement entry or a free slot");
+
+    a_retire_within_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retire_count_q[unit] <= RETIRE_COUNT_W'(RETIRE_DEPTH))
+    else $error("retirement entries above their depth");
+
+    a_taken_is_accept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writeback_scoreboard_taken_valid[unit] == record_accept[unit] &&
+        (!record_accept[unit] ||
+         writeback_scoreboard_taken_warp[unit] == skid_head[unit].tag.warp))
+    else $error("taken count update does not match the taken record");
 
     a_release_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
         writeback_scoreboard_release_valid[unit] == writeback_sched_credit_return[unit])
     else $error("release and credit return disagree");
 
-    a_release_match :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        writeback_scoreboard_release_valid[unit] |->
-        skid_valid[unit] && skid_pop[unit] && !scoreboard_warp_drained[skid_head[unit].tag.warp] &&
-        writeback_scoreboard_release[unit].warp == skid_head[unit].tag.warp &&
-        writeback_scoreboard_release[unit].register_index == skid_head[unit].tag.dst_reg &&
-        writeback_scoreboard_release[unit].write ==
-        (skid_head[unit].write && !skid_head[unit].tag.branch))
-    else $error("release does not match the accepted record");
-
     a_pop_accounted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        skid_pop[unit] |-> record_drop[unit] || writeback_scoreboard_release_valid[unit])
-    else $error("record left the skid without release or drop");
+        skid_pop[unit] |-> record_drop[unit] ^ record_accept[unit])
+    else $error("record left the skid without being taken or dropped");
 
-    a_drop_no_release :
+    a_drop_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        record_drop[unit] |-> !writeback_scoreboard_release_valid[unit] && !record_accept[unit])
-    else $error("record for an idle warp was released");
+        record_drop[unit] |-> !scoreboard_writeback_owed[skid_head[unit].tag.warp])
+    else $error("record dropped for a warp with records owed");
 
     a_drop_error :
     assert property (@(posedge clk) disable iff (!rst_n)
         record_drop[unit] |=> writeback_csr_error[ERR_RECORD_IDLE_WARP])
     else $error("idle warp record without error");
 
-    a_plain_at_once :
+    a_plain_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        skid_valid[unit] && !record_drop[unit] && !skid_head[unit].tag.branch &&
-        !skid_head[unit].write |-> writeback_scoreboard_release_valid[unit])
-    else $error("record without bank write not accepted at once");
+        plain_request[unit] && retire_free[unit] |-> record_accept[unit])
+    else $error("record without bank write not taken with room to retire");
 
     // branch records
     a_branch_passed :
@@ -275,8 +283,12 @@ module gzws_writeback_checker
   else $error("idle warp error without a dropped record");
 
   // test plan cover points
-  c_urgent_read_holds_write :
-  cover property (@(posedge clk) disable iff (!rst_n) write_held_by_read);
+  c_retire_same_cycle_completions :
+  cover property (@(posedge clk) disable iff (!rst_n) completions_paired != '0);
+
+  c_record_held_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (write_request & retire_free & ~slots_ok) != '0);
 
 endmodule
 

@@ -16,6 +16,8 @@ module tb_gzws_scoreboard;
   issue_t                            sched_issue_s1;
   source_read_t [  FORMER_READS-1:0] former_scoreboard_reads;
   source_read_t [ OPERAND_READS-1:0] operand_scoreboard_reads;
+  logic         [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_valid;
+  warp_t        [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_warp;
   logic         [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid;
   release_t     [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release;
   logic                              launch_warp_start_valid;
@@ -23,6 +25,7 @@ module tb_gzws_scoreboard;
   logic         [     NUM_WARPS-1:0] scoreboard_sched_pass;
   logic         [     NUM_WARPS-1:0] scoreboard_sched_long_wait;
   logic         [     NUM_WARPS-1:0] scoreboard_warp_drained;
+  logic         [     NUM_WARPS-1:0] scoreboard_writeback_owed;
 
   gzws_scoreboard u_dut (
       .clk                               (clk),
@@ -33,13 +36,16 @@ module tb_gzws_scoreboard;
       .sched_issue_s1                    (sched_issue_s1),
       .former_scoreboard_reads           (former_scoreboard_reads),
       .operand_scoreboard_reads          (operand_scoreboard_reads),
+      .writeback_scoreboard_taken_valid  (writeback_scoreboard_taken_valid),
+      .writeback_scoreboard_taken_warp   (writeback_scoreboard_taken_warp),
       .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
       .writeback_scoreboard_release      (writeback_scoreboard_release),
       .launch_warp_start_valid           (launch_warp_start_valid),
       .launch_warp_start                 (launch_warp_start),
       .scoreboard_sched_pass             (scoreboard_sched_pass),
       .scoreboard_sched_long_wait        (scoreboard_sched_long_wait),
-      .scoreboard_warp_drained           (scoreboard_warp_drained)
+      .scoreboard_warp_drained           (scoreboard_warp_drained),
+      .scoreboard_writeback_owed         (scoreboard_writeback_owed)
   );
 
   initial begin
@@ -52,11 +58,13 @@ module tb_gzws_scoreboard;
     int warp;
     int register_index;
     bit write;
+    bit taken;
   } record_s;
 
   int      model_count      [NUM_WARPS] [NUM_REGS];
   bit      model_long       [NUM_WARPS] [NUM_REGS];
   int      model_outstanding[NUM_WARPS];
+  int      model_owed       [NUM_WARPS];
   record_s records          [        $];
 
   bit      checking;
@@ -74,6 +82,7 @@ module tb_gzws_scoreboard;
       model_long[warp][register_index]  = 1'b0;
     end
     foreach (model_outstanding[warp]) model_outstanding[warp] = 0;
+    foreach (model_owed[warp]) model_owed[warp] = 0;
     records.delete();
   endfunction
 
@@ -119,6 +128,9 @@ module tb_gzws_scoreboard;
   // updates the model with the inputs of the cycle that ends at this edge
   function automatic void model_update();
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (writeback_scoreboard_taken_valid[unit]) begin
+        model_owed[writeback_scoreboard_taken_warp[unit]]--;
+      end
       if (writeback_scoreboard_release_valid[unit]) begin
         release_t record;
         record = writeback_scoreboard_release[unit];
@@ -135,13 +147,14 @@ module tb_gzws_scoreboard;
       int warp;
       warp = int'(sched_issue_s1.warp);
       model_outstanding[warp] += int'(sched_issue_s1.count);
+      model_owed[warp] += int'(sched_issue_s1.count);
       if (sched_issue_s1.instr.dst_valid) begin
         model_count[warp][sched_issue_s1.instr.dst_reg] = int'(sched_issue_s1.count);
         model_long[warp][sched_issue_s1.instr.dst_reg]  = sched_issue_s1.instr.unit == UNIT_LSU;
       end
       for (int index = 0; index < int'(sched_issue_s1.count); index++) begin
-        records.push_back('{warp, int'(sched_issue_s1.instr.dst_reg), sched_issue_s1.instr.dst_valid
-                          });
+        records.push_back('{warp, int'(sched_issue_s1.instr.dst_reg),
+                          sched_issue_s1.instr.dst_valid, 1'b0});
       end
     end
     if (launch_warp_start_valid) begin
@@ -152,6 +165,7 @@ module tb_gzws_scoreboard;
         model_long[warp][register_index]  = 1'b0;
       end
       model_outstanding[warp] = 0;
+      model_owed[warp] = 0;
     end
   endfunction
 
@@ -175,6 +189,8 @@ module tb_gzws_scoreboard;
                   "long wait of warp %0d is %0b", warp, scoreboard_sched_long_wait[warp]));
       expect_true(scoreboard_warp_drained[warp] == (model_outstanding[warp] == 0), $sformatf(
                   "drained of warp %0d is %0b", warp, scoreboard_warp_drained[warp]));
+      expect_true(scoreboard_writeback_owed[warp] == (model_owed[warp] != 0), $sformatf(
+                  "owed of warp %0d is %0b", warp, scoreboard_writeback_owed[warp]));
     end
   endtask
 
@@ -191,6 +207,7 @@ module tb_gzws_scoreboard;
     @(posedge clk);
     #1;
     sched_issue_valid_s1 = 1'b0;
+    writeback_scoreboard_taken_valid = '0;
     writeback_scoreboard_release_valid = '0;
     launch_warp_start_valid = 1'b0;
   endtask
@@ -225,11 +242,22 @@ module tb_gzws_scoreboard;
     sched_issue_s1.count = count_t'(count);
   endtask
 
-  task automatic release_on(int unit, int warp, int register_index, bit write);
+  task automatic take_on(int unit, int warp);
+    writeback_scoreboard_taken_valid[unit] = 1'b1;
+    writeback_scoreboard_taken_warp[unit]  = warp_t'(warp);
+  endtask
+
+  task automatic retire_on(int unit, int warp, int register_index, bit write);
     writeback_scoreboard_release_valid[unit] = 1'b1;
     writeback_scoreboard_release[unit].warp = warp_t'(warp);
     writeback_scoreboard_release[unit].register_index = reg_t'(register_index);
     writeback_scoreboard_release[unit].write = write;
+  endtask
+
+  // a record taken and retired in the same cycle
+  task automatic release_on(int unit, int warp, int register_index, bit write);
+    take_on(unit, warp);
+    retire_on(unit, warp, register_index, write);
   endtask
 
   task automatic launch(int warp);
@@ -248,6 +276,8 @@ module tb_gzws_scoreboard;
     sched_issue_s1 = '0;
     former_scoreboard_reads = '0;
     operand_scoreboard_reads = '0;
+    writeback_scoreboard_taken_valid = '0;
+    writeback_scoreboard_taken_warp = '0;
     writeback_scoreboard_release_valid = '0;
     writeback_scoreboard_release = '0;
     launch_warp_start_valid = 1'b0;
@@ -464,6 +494,44 @@ module tb_gzws_scoreboard;
     cycle();
   endtask
 
+  // records are owed from issue until taken, while the warp drains only at retirement
+  task automatic test_owed();
+    apply_reset();
+    issue(7, make_instr(UNIT_ALU, 3'b000, 0, 0, 0, 1'b1, 8), 3);
+    cycle();
+    expect_true(scoreboard_writeback_owed[7] && !scoreboard_warp_drained[7],
+                "issue not counted as owed");
+    take_on(0, 7);
+    take_on(2, 7);
+    cycle();
+    expect_true(scoreboard_writeback_owed[7], "owed cleared with one record still to come");
+    take_on(1, 7);
+    issue(11, make_instr(UNIT_MUL, 3'b000, 0, 0, 0, 1'b1, 8), 1);
+    cycle();
+    #2;
+    expect_true(!scoreboard_writeback_owed[7] && !scoreboard_warp_drained[7],
+                "owed kept after the last take, or drained before retirement");
+    expect_true(scoreboard_writeback_owed[11], "issue of another warp not owed");
+
+    // two records of one register retire in consecutive cycles
+    retire_on(0, 7, 8, 1'b1);
+    take_on(1, 11);
+    cycle();
+    retire_on(0, 7, 8, 1'b1);
+    cycle();
+    set_head(7, make_instr(UNIT_ALU, 3'b001, 8, 0, 0, 1'b1, 9));
+    #2;
+    expect_true(!scoreboard_sched_pass[7], "read passes with one record to retire");
+    retire_on(0, 7, 8, 1'b1);
+    retire_on(1, 11, 8, 1'b1);
+    cycle();
+    #2;
+    expect_true(
+        scoreboard_sched_pass[7] && scoreboard_warp_drained[7] && scoreboard_warp_drained[11],
+        "warps not drained after retirement");
+    cycle();
+  endtask
+
   // random traffic against the model
   function automatic int random_register();
     return ($urandom_range(3) == 0) ? int'($urandom_range(NUM_REGS - 1)) : int'($urandom_range(7));
@@ -544,13 +612,13 @@ module tb_gzws_scoreboard;
       end
     end
 
-    // return records, one write per register and cycle
+    // retire records taken in earlier cycles, one write per register and cycle
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
       if (records.size() != 0 && $urandom_range(99) < release_percent) begin
         int index;
         bit clash;
         index = $urandom_range(records.size() - 1);
-        clash = 1'b0;
+        clash = !records[index].taken;
         for (int other = 0; other < unit; other++) begin
           if (writeback_scoreboard_release_valid[other] && records[index].write &&
               writeback_scoreboard_release[other].write &&
@@ -559,9 +627,20 @@ module tb_gzws_scoreboard;
             clash = 1'b1;
         end
         if (!clash) begin
-          release_on(unit, records[index].warp, records[index].register_index,
-                     records[index].write);
+          retire_on(unit, records[index].warp, records[index].register_index, records[index].write);
           records.delete(index);
+        end
+      end
+    end
+
+    // take records not yet taken
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (records.size() != 0 && $urandom_range(99) < release_percent) begin
+        int index;
+        index = $urandom_range(records.size() - 1);
+        if (!records[index].taken) begin
+          take_on(unit, records[index].warp);
+          records[index].taken = 1'b1;
         end
       end
     end
@@ -668,6 +747,11 @@ module tb_gzws_scoreboard;
     if (wanted("outstanding")) begin
       begin_test("outstanding");
       test_outstanding();
+      end_test();
+    end
+    if (wanted("owed")) begin
+      begin_test("owed");
+      test_owed();
       end_test();
     end
     if (wanted("long_wait")) begin
