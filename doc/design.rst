@@ -156,7 +156,7 @@ arbiter waits only on flops and on the urgent flags, never on the skids or the
 acceptance logic. In variant R a slot head is held when any of its lanes has an
 urgent read on the bank.
 
-Each taken record gets an entry in its port's retirement queue (four entries)
+Each taken record gets an entry in its port's retirement queue (eight entries)
 holding the warp, the destination, the write flag and one pending bit per
 slot queue column (one bit in variant R, one per lane in variant C). Every slot
 entry carries the port and retirement index of its record, and its write clears
