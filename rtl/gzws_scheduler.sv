@@ -92,6 +92,8 @@ module gzws_scheduler
   logic       [NUM_EXEC_UNITS-1:0][    NUM_WARPS-1:0] unit_allow_d;
 
   logic       [     NUM_WARPS-1:0]                    active_members;
+  logic       [     NUM_WARPS-1:0]                    reserved_members;
+  logic       [     NUM_WARPS-1:0]                    priority_members;
 
   always_comb begin
     launch_clear = '0;
@@ -142,8 +144,20 @@ module gzws_scheduler
   end
 
   // the active fetch group has priority, other groups fill its idle slots
-  assign arbiter_request = ((pick_request & active_members) != '0) ?
-      (pick_request & active_members) : pick_request;
+  // a reservation holder outside the group shares that priority, because a warp inside the
+  // group may wait on the reserved unit and hold the group in place until the holder issues
+  always_comb begin
+    reserved_members = '0;
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      if (reserve_valid_q[unit]) begin
+        reserved_members[reserve_warp_q[unit]] = 1'b1;
+      end
+    end
+  end
+
+  assign priority_members = active_members | reserved_members;
+  assign arbiter_request = ((pick_request & priority_members) != '0) ?
+      (pick_request & priority_members) : pick_request;
 
   gzws_rr_arbiter #(
       .NUM_REQUESTS(NUM_WARPS)
