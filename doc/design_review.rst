@@ -2,8 +2,10 @@ Design review
 =============
 
 The plan was reviewed twice before design by reviewers who had only the
-requirements and the plan. The table keeps every fault they could show, with
-the fix taken and the test or run that covers it. Test names are kernels in
+requirements and the plan, and once more when the operand path was changed to
+forward read data and to hold writes in slots per bank (DR20 to DR24). The
+table keeps every fault they could show, with the fix taken and the test or
+run that covers it. Test names are kernels in
 ``dv/tests/cases`` (run by ``make test``), testbench tests in
 ``dv/tests/tests.list``, unit testbenches in ``dv/units`` and checker
 assertions in ``dv/checkers``.
@@ -141,10 +143,12 @@ assertions in ``dv/checkers``.
        all of them in one cycle, so one urgent read in any lane refuses the
        whole record and packed sub-warps settle near 0.7 per cycle.
      - serious
-     - Variant C is to queue writebacks per lane and release the scoreboard
-       count after the record's last lane. Not built yet, so records are still
-       accepted whole.
-     - figures with scattered masks on build C, not written yet
+     - Writes are held in write slots per lane and bank in variant C, so a
+       record is taken when each bank it needs has a free slot and its lanes
+       are written as their banks allow. The scoreboard count is released when
+       the record retires after its last lane.
+     - ``perf_issue_scattered`` and ``perf_issue_row`` on build C; write-slot
+       checker
    * - DR18
      - Fifteen one-row warps keep taking single SFU credits as they return,
        so a full warp that needs four at once never issues.
@@ -165,3 +169,54 @@ assertions in ``dv/checkers``.
      - A collector taken by dispatch is allocated again in the same cycle.
        The take decision uses registered dispatch-queue state only.
      - ``perf_issue_full``, ``perf_issue_row``; operand-path testbench
+   * - DR20
+     - Build C, ``add r8`` on threads 0, 1 and 16 (two sub-warps). The first
+       sub-warp's lane 1 write loses its bank to an urgent read and lands in
+       the cycle of the second sub-warp's write, so both records complete
+       together, one decrement per cycle leaves the count of r8 at one and
+       the warp hangs. Credits and outstanding counts break the same way.
+     - serious
+     - Completed records retire in the order they were taken on their port,
+       one per port per cycle, and only retirement releases the scoreboard
+       count, returns the credit and decrements the outstanding count.
+     - ``retire_same_cycle`` on build C; writeback checker (retirement order,
+       no counter underflow, cover point ``c_retire_same_cycle_completions``)
+   * - DR21
+     - Build R, one-row two-source stream. The ALU port's head record loses
+       its bank to an urgent read in about one cycle in ten and that write
+       cycle is lost for good, which caps the issue rate near 0.90.
+     - serious
+     - Writes are held in slots per bank (per lane and bank in variant C) and
+       each bank drains its own slots.
+     - ``perf_issue_full``, ``perf_issue_row`` and ``perf_issue_scattered`` on
+       both builds, with their margin over 0.9
+   * - DR22
+     - Build C, a repeated last record. The outstanding count stays at one
+       until the first copy's last lane is written, so the copy passes the
+       idle-warp check and later wraps the counts, and the warp never
+       completes.
+     - serious
+     - A per-warp count of records not yet taken, decremented when a record
+       is taken, drives the idle-warp check.
+     - ``duplicate_last_record`` on build C; scoreboard checker (no
+       underflow)
+   * - DR23
+     - The old sub-warp's last word returns into a collector that dispatch
+       takes and the former refills in the same cycle. If the returning word
+       marks its operand arrived, the new sub-warp later dispatches with the
+       old operand.
+     - serious
+     - The allocation wins: the new sub-warp's arrived bits and fields are
+       written, and the returning word leaves with the old sub-warp only.
+     - operand-path testbench (refill on the cycle of a last-word return, both
+       builds); collector checker (``a_refill_arrived_from_alloc``, cover point
+       ``c_refill_on_last_return``)
+   * - DR24
+     - The meeting table still said that launch writes go last, against the
+       new launch wait limit.
+     - minor
+     - The table gives the launch wait rule: a launch write takes only banks
+       that no unit record wants until it has waited ``LAUNCH_WAIT_LIMIT``
+       cycles, then goes ahead of unit records but not of urgent reads.
+     - ``relaunch`` on build C; write-slot checker (launch wait bound, cover
+       point ``c_launch_write_overdue``)
