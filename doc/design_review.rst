@@ -179,7 +179,7 @@ assertions in ``dv/checkers``.
      - Completed records retire in the order they were taken on their port,
        one per port per cycle, and only retirement releases the scoreboard
        count, returns the credit and decrements the outstanding count.
-     - ``retire_same_cycle`` on build C; writeback checker (retirement order,
+     - ``same_cycle_writes`` on build C; writeback checker (retirement order,
        no counter underflow, cover point ``c_retire_same_cycle_completions``)
    * - DR21
      - Build R, one-row two-source stream. The ALU port's head record loses
@@ -218,5 +218,5 @@ assertions in ``dv/checkers``.
      - The table gives the launch wait rule: a launch write takes only banks
        that no unit record wants until it has waited ``LAUNCH_WAIT_LIMIT``
        cycles, then goes ahead of unit records but not of urgent reads.
-     - ``relaunch`` on build C; write-slot checker (launch wait bound, cover
+     - ``relaunch_traffic`` on build C; write-slot checker (launch wait bound, cover
        point ``c_launch_write_overdue``)
