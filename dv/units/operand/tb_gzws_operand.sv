@@ -614,9 +614,11 @@ module tb_gzws_operand;
     line = "  cycles:";
     foreach (histogram[index]) line = {line, $sformatf(" %0d:%0d", index, histogram[index])};
     $display("%s (7 counts 7 or more)", line);
-    $display("  median %0d cycles (target %0d%0s), 99th percentile %0d cycles (target %0d)",
-             median, LATENCY_MEDIAN_TARGET, median_checked ? "" : ", not checked", tail,
-             LATENCY_P99_TARGET);
+    $display("  median %0d cycles (target %0d), 99th percentile %0d cycles (target %0d)", median,
+             LATENCY_MEDIAN_TARGET, tail, LATENCY_P99_TARGET);
+    if (!median_checked) begin
+      $display("  the median is printed, not checked, at this offer rate");
+    end
     $display("FIGURE %s_median=%0d target=%0d %0s", name, median, LATENCY_MEDIAN_TARGET,
              median <= LATENCY_MEDIAN_TARGET ? "MET" : "MISSED");
     $display("FIGURE %s_p99=%0d target=%0d %0s", name, tail, LATENCY_P99_TARGET,
