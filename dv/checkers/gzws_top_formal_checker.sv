@@ -18,6 +18,7 @@ module gzws_top_formal_checker
     input logic former_operand_alloc_valid_c0,
     input subwarp_t former_operand_alloc_c0,
     input logic operand_former_ready_c0,
+    input source_read_t [OPERAND_READS-1:0] operand_scoreboard_reads,
     input logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid,
     input release_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release,
     input logic launch_warp_start_valid,
@@ -29,6 +30,7 @@ module gzws_top_formal_checker
   localparam int OWED_MAX = (FORMER_QUEUE_DEPTH + 2) * ROWS;
   localparam int OWED_W = $clog2(OWED_MAX + 2);
   localparam int PENDING_W = COUNT_W + 1;
+  localparam int UNREAD_W = $clog2(OWED_MAX + 1);
 
   // an empty-mask instruction ahead in the queue costs the former one idle cycle
   localparam int STALL_LIMIT = FORMER_QUEUE_DEPTH + 2;
@@ -36,6 +38,7 @@ module gzws_top_formal_checker
 
   typedef logic [PENDING_W-1:0] pending_t;
   typedef logic [OWED_W-1:0] owed_t;
+  typedef logic [UNREAD_W-1:0] unread_t;
 
   logic                                   model_push;
   logic                                   transfer;
@@ -56,6 +59,9 @@ module gzws_top_formal_checker
   count_t                                 watch_left_q;
   owed_t                                  watch_ahead_q;
   logic     [ NUM_REGS-1:0]               watch_older_q;
+  logic                                   watch_first_q;
+  logic                                   watch_dst_valid_q;
+  reg_t                                   watch_dst_q;
   mask_t                                  emitted;
   logic                                   rows_in_range;
   logic                                   rows_uniform;
@@ -64,9 +70,13 @@ module gzws_top_formal_checker
   pending_t [NUM_WARPS-1:0][NUM_REGS-1:0] pending_released;
   pending_t [NUM_WARPS-1:0][NUM_REGS-1:0] pending_d;
   logic     [NUM_WARPS-1:0][NUM_REGS-1:0] pending_left;
-  logic                                   pick_blocked;
-  logic                                   issue_blocked;
-  logic                                   collect_blocked;
+  unread_t  [NUM_WARPS-1:0][NUM_REGS-1:0] unread_q;
+  unread_t  [NUM_WARPS-1:0][NUM_REGS-1:0] unread_d;
+  logic     [ NUM_REGS-1:0]               pick_blocked;
+  logic     [ NUM_REGS-1:0]               pick_overwrites;
+  logic     [ NUM_REGS-1:0]               issue_blocked;
+  logic     [ NUM_REGS-1:0]               collect_blocked;
+  logic     [ NUM_REGS-1:0]               collect_overwrites;
 
   assign model_push = sched_issue_valid_s1 && is_exec_unit(
       sched_issue_s1.instr.unit
@@ -158,6 +168,9 @@ module gzws_top_formal_checker
       watch_left_q      <= subwarp_count(sched_issue_s1.mask);
       watch_ahead_q     <= owed_q - OWED_W'(transfer && owed_q != '0);
       watch_older_q     <= pending_left[sched_issue_s1.warp];
+      watch_first_q     <= 1'b1;
+      watch_dst_valid_q <= sched_issue_s1.instr.dst_valid;
+      watch_dst_q       <= sched_issue_s1.instr.dst_reg;
     end else begin
       watch_older_q <= watch_older_q & pending_left[watch_warp_q];
       if (transfer && watch_valid_q) begin
@@ -166,6 +179,7 @@ module gzws_top_formal_checker
         end else begin
           watch_remaining_q <= watch_remaining_q & ~emitted;
           watch_left_q      <= watch_left_q - 1'b1;
+          watch_first_q     <= 1'b0;
         end
       end
     end
@@ -216,26 +230,95 @@ module gzws_top_formal_checker
     end
   end
 
-  // raw and waw at the pick and at issue, raw at allocation
-  always_comb begin
-    pick_blocked = pick_instr.dst_valid &&
-        pending_q[sched_ibuf_pop_warp_s0][pick_instr.dst_reg] != '0;
-    issue_blocked = sched_issue_s1.instr.dst_valid &&
-        pending_q[sched_issue_s1.warp][sched_issue_s1.instr.dst_reg] != '0;
-    collect_blocked = 1'b0;
+  // sources still to be read, per warp and register: sub-warps not yet in a collector are counted
+  // here, the collectors report their own
+  function automatic logic reads_register(logic [NUM_SOURCES-1:0] src_valid,
+                                          reg_t [NUM_SOURCES-1:0] src_reg, reg_t register_index);
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (pick_instr.src_valid[source] &&
-          pending_q[sched_ibuf_pop_warp_s0][pick_instr.src_reg[source]] != '0) begin
-        pick_blocked = 1'b1;
+      if (src_valid[source] && src_reg[source] == register_index) begin
+        return 1'b1;
       end
-      if (sched_issue_s1.instr.src_valid[source] &&
-          pending_q[sched_issue_s1.warp][sched_issue_s1.instr.src_reg[source]] != '0) begin
-        issue_blocked = 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic collector_unread(warp_t warp, reg_t register_index);
+    for (int read = 0; read < OPERAND_READS; read++) begin
+      if (operand_scoreboard_reads[read].valid && operand_scoreboard_reads[read].warp == warp &&
+          operand_scoreboard_reads[read].register_index == register_index) begin
+        return 1'b1;
       end
-      if (former_operand_alloc_c0.src_valid[source] &&
-          watch_older_q[former_operand_alloc_c0.src_reg[source]]) begin
-        collect_blocked = 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
+        unread_d[warp][register_index] = unread_q[warp][register_index];
+        if (transfer && former_operand_alloc_c0.warp == warp_t'(warp) && reads_register(
+                former_operand_alloc_c0.src_valid,
+                former_operand_alloc_c0.src_reg,
+                reg_t'(register_index)
+            ) && unread_q[warp][register_index] != '0) begin
+          unread_d[warp][register_index] = unread_d[warp][register_index] - 1'b1;
+        end
+        if (model_push && sched_issue_s1.warp == warp_t'(warp) && reads_register(
+                sched_issue_s1.instr.src_valid, sched_issue_s1.instr.src_reg, reg_t'(register_index)
+            )) begin
+          unread_d[warp][register_index] = unread_d[warp][register_index] +
+              UNREAD_W'(subwarp_count(sched_issue_s1.mask));
+        end
+        if (launch_warp_start_valid && launch_warp_start.warp == warp_t'(warp)) begin
+          unread_d[warp][register_index] = '0;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unread_q <= '0;
+    end else begin
+      unread_q <= unread_d;
+    end
+  end
+
+  // each hazard check is kept per register of the warp involved, so that a proof can take one
+  // register at a time; the instruction in s1 is older than the pick and not yet counted
+  always_comb begin
+    for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
+      logic pick_touches;
+      logic pick_writes;
+      logic s1_writes;
+      logic s1_reads;
+      pick_writes = pick_instr.dst_valid && pick_instr.dst_reg == reg_t'(register_index);
+      pick_touches = pick_writes ||
+          reads_register(pick_instr.src_valid, pick_instr.src_reg, reg_t'(register_index));
+      s1_writes = issue_exec && sched_issue_s1.warp == sched_ibuf_pop_warp_s0 &&
+          sched_issue_s1.instr.dst_valid && sched_issue_s1.count != '0 &&
+          sched_issue_s1.instr.dst_reg == reg_t'(register_index);
+      s1_reads = model_push && sched_issue_s1.warp == sched_ibuf_pop_warp_s0 && reads_register(
+          sched_issue_s1.instr.src_valid, sched_issue_s1.instr.src_reg, reg_t'(register_index));
+
+      pick_blocked[register_index] = pick_touches &&
+          (pending_q[sched_ibuf_pop_warp_s0][register_index] != '0 || s1_writes);
+      issue_blocked[register_index] = (sched_issue_s1.instr.dst_valid &&
+          sched_issue_s1.instr.dst_reg == reg_t'(register_index) ||
+          reads_register(sched_issue_s1.instr.src_valid, sched_issue_s1.instr.src_reg, reg_t'(
+                         register_index))) && pending_q[sched_issue_s1.warp][register_index] != '0;
+      collect_blocked[register_index] =
+          reads_register(former_operand_alloc_c0.src_valid, former_operand_alloc_c0.src_reg,
+                         reg_t'(register_index)) && watch_older_q[register_index];
+
+      // war at the pick, and at the first collector of the watched instruction, where every
+      // older sub-warp is already in a collector
+      pick_overwrites[register_index] = pick_writes &&
+          (unread_q[sched_ibuf_pop_warp_s0][register_index] != '0 ||
+           collector_unread(sched_ibuf_pop_warp_s0, reg_t'(register_index)) || s1_reads);
+      collect_overwrites[register_index] = watch_dst_valid_q &&
+          watch_dst_q == reg_t'(register_index) &&
+          collector_unread(watch_warp_q, reg_t'(register_index));
     end
   end
 
@@ -290,16 +373,30 @@ module gzws_top_formal_checker
 `endif
   end
 
-  // no source is read while an earlier instruction still owes it a write
+  // no source is read while a write is owed to it, and no destination while a read is owed
   if (CHECK_HAZARDS) begin : g_hazards
-    logic hazard_pick_ok;
-    logic hazard_issue_ok;
-    logic hazard_collect_ok;
+    logic [NUM_REGS-1:0] pick_ok;
+    logic [NUM_REGS-1:0] issue_ok;
+    logic [NUM_REGS-1:0] collect_ok;
+    logic [NUM_REGS-1:0] war_pick_ok;
+    logic [NUM_REGS-1:0] war_collect_ok;
+    logic                hazard_pick_ok;
+    logic                hazard_issue_ok;
+    logic                hazard_collect_ok;
+    logic                hazard_war_pick_ok;
+    logic                hazard_war_collect_ok;
 
-    assign hazard_pick_ok = !pick_exec || !pick_blocked;
-    assign hazard_issue_ok = !issue_exec || !issue_blocked;
-    assign hazard_collect_ok = !(transfer && watch_own) ||
-        (former_operand_alloc_c0.warp == watch_warp_q && !collect_blocked);
+    assign pick_ok = pick_exec ? ~pick_blocked : '1;
+    assign issue_ok = issue_exec ? ~issue_blocked : '1;
+    assign collect_ok = (transfer && watch_own) ? ~collect_blocked : '1;
+    assign war_pick_ok = pick_exec ? ~pick_overwrites : '1;
+    assign war_collect_ok = (transfer && watch_own && watch_first_q) ? ~collect_overwrites : '1;
+
+    assign hazard_pick_ok = &pick_ok;
+    assign hazard_issue_ok = &issue_ok;
+    assign hazard_collect_ok = &collect_ok;
+    assign hazard_war_pick_ok = &war_pick_ok;
+    assign hazard_war_collect_ok = &war_collect_ok;
 
 `ifndef FORMAL
     a_hazard_pick :
@@ -313,6 +410,14 @@ module gzws_top_formal_checker
     a_hazard_collect :
     assert property (@(posedge clk) disable iff (!rst_n) hazard_collect_ok)
     else $error("sub-warp allocated while an earlier instruction owes one of its sources");
+
+    a_hazard_war_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) hazard_war_pick_ok)
+    else $error("warp picked whose destination an older instruction has yet to read");
+
+    a_hazard_war_collect :
+    assert property (@(posedge clk) disable iff (!rst_n) hazard_war_collect_ok)
+    else $error("sub-warp allocated whose destination an older sub-warp has yet to read");
 `endif
   end
 

@@ -1,13 +1,18 @@
 [tasks]
-r
-c
+r_prove r prove
+c_prove c prove
+r_cover r cover
+c_cover c cover
 
 [options]
-mode bmc
-depth 13
+prove: mode prove
+prove: depth 10
+cover: mode cover
+cover: depth 14
+vcd_sim on
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_former.sv gzws_top_formal_checker.sv gzws_former_formal.sv --top gzws_former_formal
@@ -22,4 +27,5 @@ dv/formal/sizes.f
 rtl/gzws_pkg.sv
 rtl/gzws_former.sv
 dv/checkers/gzws_top_formal_checker.sv
+dv/formal/gzws_former_lemmas.svh
 dv/formal/gzws_former_formal.sv

@@ -15,6 +15,7 @@ module gzws_former_formal
 
   logic                             started_q = 1'b0;
   logic         [QUEUE_COUNT_W-1:0] queue_used_q;
+  logic         [QUEUE_COUNT_W-1:0] queue_used;
   logic                             issue_exec;
 
   logic                             sched_issue_valid_s1;
@@ -58,6 +59,8 @@ module gzws_former_formal
     end
   end
 
+  assign queue_used = queue_used_q;
+
   always_comb begin
     if (rst_n && issue_exec) begin
       assume (queue_used_q != QUEUE_COUNT_W'(FORMER_QUEUE_DEPTH));
@@ -91,6 +94,7 @@ module gzws_former_formal
       .former_operand_alloc_valid_c0     (former_operand_alloc_valid_c0),
       .former_operand_alloc_c0           (former_operand_alloc_c0),
       .operand_former_ready_c0           (operand_former_ready_c0),
+      .operand_scoreboard_reads          ('0),
       .writeback_scoreboard_release_valid('0),
       .writeback_scoreboard_release      ('0),
       .launch_warp_start_valid           (1'b0),
@@ -106,6 +110,44 @@ module gzws_former_formal
       a_thread_once : assert (u_props.g_threads.thread_once_ok);
       a_thread_count : assert (u_props.g_threads.thread_count_ok);
       a_thread_progress : assert (u_props.g_threads.thread_progress_ok);
+    end
+  end
+
+  `include "gzws_former_lemmas.svh"
+
+  // cases the proof must reach
+  logic watch_done;
+  logic rows_mixed;
+
+  assign watch_done = u_props.transfer && u_props.watch_own && u_props.watch_last;
+
+  always_comb begin
+    rows_mixed = 1'b0;
+    for (int lane = 1; lane < NUM_LANES; lane++) begin
+      if (former_operand_alloc_c0.lane_valid[lane] && former_operand_alloc_c0.lane_valid[0] &&
+          former_operand_alloc_c0.lane_row[lane] != former_operand_alloc_c0.lane_row[0]) begin
+        rows_mixed = 1'b1;
+      end
+    end
+  end
+
+  for (genvar count = 1; count <= ROWS; count++) begin : g_count_covers
+    always_comb begin
+      if (rst_n) begin
+        c_subwarps : cover (watch_done && watch_count_q == count_t'(count));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_single_thread : cover (watch_done && $countones(watch_mask_q) == 1);
+      c_full_warp : cover (watch_done && watch_mask_q == '1);
+      c_behind_full_queue :
+      cover (watch_done && watch_count_q == count_t'(ROWS) && watch_behind_full_q);
+      if (VARIANT == VARIANT_C) begin
+        c_rows_packed : cover (u_props.watch_own && u_props.transfer && rows_mixed);
+      end
     end
   end
 

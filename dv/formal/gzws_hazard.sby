@@ -1,13 +1,16 @@
 [tasks]
-pick
-collect
+prove
+cover
 
 [options]
-mode bmc
-depth 9
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
+vcd_sim on
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_top_formal_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
@@ -15,8 +18,6 @@ prep -top gzws_hazard_formal
 flatten
 memory_map
 opt -fast
-pick: chformal -remove a_hazard_collect
-collect: chformal -remove a_hazard_pick a_hazard_issue
 
 [files]
 dv/formal/sizes.f
@@ -26,4 +27,5 @@ rtl/gzws_scheduler.sv
 rtl/gzws_scoreboard.sv
 rtl/gzws_former.sv
 dv/checkers/gzws_top_formal_checker.sv
+dv/formal/gzws_former_lemmas.svh
 dv/formal/gzws_hazard_formal.sv

@@ -15,10 +15,11 @@ module gzws_hazard_formal
     input logic     [NUM_EXEC_UNITS-1:0]                  release_valid,
     input release_t [NUM_EXEC_UNITS-1:0]                  release_record,
     input logic     [NUM_EXEC_UNITS-1:0]                  credit_return,
-    input logic                                           watch_request
+    input logic                                           watch_request,
+    input warp_t                                          observed_warp,
+    input reg_t                                           observed_reg
 );
 
-  localparam int PENDING_W = COUNT_W + 1;
   localparam int CREDIT_W = 8;
 
   logic started_q = 1'b0;
@@ -59,9 +60,7 @@ module gzws_hazard_formal
   logic [NUM_COLLECTORS-1:0] collector_alloc;
   logic alloc_transfer;
 
-  // writes owed by the units and credits they hold
-  logic [PENDING_W-1:0] owed_q[NUM_WARPS][NUM_REGS];
-  logic [PENDING_W-1:0] owed_d[NUM_WARPS][NUM_REGS];
+  // credits the units hold
   logic [NUM_EXEC_UNITS-1:0] charge;
   logic [CREDIT_W-1:0] charged_q[NUM_EXEC_UNITS];
   instr_t pick_instr;
@@ -178,43 +177,11 @@ module gzws_hazard_formal
 
   // releases come only for writes issued and not yet released, one per register and cycle
   always_comb begin
-    for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
-        owed_d[warp][register_index] = owed_q[warp][register_index];
-        for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-          if (release_valid[unit] && release_record[unit].warp == warp_t'(warp) &&
-              release_record[unit].register_index == reg_t'(register_index)) begin
-            owed_d[warp][register_index] = owed_d[warp][register_index] - 1'b1;
-          end
-        end
-        if (sched_issue_valid_s1 && is_exec_unit(
-                sched_issue_s1.instr.unit
-            ) && sched_issue_s1.instr.dst_valid && sched_issue_s1.warp == warp_t'(warp) &&
-                sched_issue_s1.instr.dst_reg == reg_t'(register_index)) begin
-          owed_d[warp][register_index] = owed_d[warp][register_index] +
-              PENDING_W'(sched_issue_s1.count);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int warp = 0; warp < NUM_WARPS; warp++) begin
-        for (int register_index = 0; register_index < NUM_REGS; register_index++) begin
-          owed_q[warp][register_index] <= '0;
-        end
-      end
-    end else begin
-      owed_q <= owed_d;
-    end
-  end
-
-  always_comb begin
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
       if (release_valid[unit]) begin
         assume (release_record[unit].write);
-        assume (owed_q[release_record[unit].warp][release_record[unit].register_index] != '0);
+        assume (u_props.pending_q[release_record[unit].warp][release_record[unit].register_index] !=
+                '0);
         for (int other = unit + 1; other < NUM_EXEC_UNITS; other++) begin
           assume (!release_valid[other] || release_record[other].warp != release_record[unit].warp ||
                   release_record[other].register_index != release_record[unit].register_index);
@@ -327,6 +294,7 @@ module gzws_hazard_formal
       .former_operand_alloc_valid_c0     (former_operand_alloc_valid_c0),
       .former_operand_alloc_c0           (former_operand_alloc_c0),
       .operand_former_ready_c0           (operand_former_ready_c0),
+      .operand_scoreboard_reads          (operand_scoreboard_reads),
       .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
       .writeback_scoreboard_release      (writeback_scoreboard_release),
       .launch_warp_start_valid           (1'b0),
@@ -334,12 +302,253 @@ module gzws_hazard_formal
       .watch_request                     (watch_request)
   );
 
-  // no instruction reads a register with a pending write from an earlier instruction
+  // one register of one warp, taken in the first cycle and held, stands for all of them,
+  // because no check of a register depends on another register
+  warp_t observed_warp_q;
+  reg_t  observed_reg_q;
+
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      observed_warp_q <= observed_warp;
+      observed_reg_q  <= observed_reg;
+    end
+  end
+
+  // no instruction reads a register with a pending write, nor overwrites one an older
+  // instruction has yet to read
   always_comb begin
     if (rst_n) begin
-      a_hazard_pick : assert (u_props.g_hazards.hazard_pick_ok);
-      a_hazard_issue : assert (u_props.g_hazards.hazard_issue_ok);
-      a_hazard_collect : assert (u_props.g_hazards.hazard_collect_ok);
+      a_hazard_pick :
+      assert (sched_ibuf_pop_warp_s0 != observed_warp_q ||
+                              u_props.g_hazards.pick_ok[observed_reg_q]);
+      a_hazard_issue :
+      assert (sched_issue_s1.warp != observed_warp_q || u_props.g_hazards.issue_ok[observed_reg_q]);
+      a_hazard_collect :
+      assert (u_props.watch_warp_q != observed_warp_q ||
+                                 u_props.g_hazards.collect_ok[observed_reg_q]);
+      a_hazard_war_pick :
+      assert (sched_ibuf_pop_warp_s0 != observed_warp_q ||
+                                  u_props.g_hazards.war_pick_ok[observed_reg_q]);
+      a_hazard_war_collect :
+      assert (u_props.watch_warp_q != observed_warp_q ||
+                                     u_props.g_hazards.war_collect_ok[observed_reg_q]);
+    end
+  end
+
+  logic [$clog2(FORMER_QUEUE_DEPTH + 1)-1:0] queue_used;
+
+  // the scheduler counts an entry from the pick, one cycle before the former queue is written
+  assign queue_used = u_scheduler.queue_count_q - ($clog2(
+      FORMER_QUEUE_DEPTH + 1
+  ))'(sched_issue_valid_s1 && is_exec_unit(
+      sched_issue_s1.instr.unit
+  ));
+
+  `include "gzws_former_lemmas.svh"
+
+  function automatic logic reads_register(logic [NUM_SOURCES-1:0] src_valid,
+                                          reg_t [NUM_SOURCES-1:0] src_reg, reg_t register_index);
+    return u_props.reads_register(src_valid, src_reg, register_index);
+  endfunction
+
+  // sources of the watched instruction
+  logic [NUM_SOURCES-1:0] watch_src_valid_q;
+  reg_t [NUM_SOURCES-1:0] watch_src_reg_q;
+
+  always_ff @(posedge clk) begin
+    if (u_props.watch_start) begin
+      watch_src_valid_q <= sched_issue_s1.instr.src_valid;
+      watch_src_reg_q   <= sched_issue_s1.instr.src_reg;
+    end
+  end
+
+  // reads of the observed register still owed by the former, and whether an instruction ahead of
+  // the watched one reads its destination
+  logic [SUM_W-1:0] former_unread;
+  logic             older_reads_dst;
+  logic             watch_sources_match;
+
+  always_comb begin
+    former_unread = '0;
+    if (u_former.output_valid_q && u_former.output_subwarp_q.warp == observed_warp_q &&
+        reads_register(
+            u_former.output_subwarp_q.src_valid, u_former.output_subwarp_q.src_reg, observed_reg_q
+        )) begin
+      former_unread = 1'b1;
+    end
+    if (u_former.work_instr_q.warp == observed_warp_q && reads_register(
+            u_former.work_instr_q.src_valid, u_former.work_instr_q.src_reg, observed_reg_q
+        )) begin
+      former_unread = former_unread + subwarp_count(u_former.work_remaining_q);
+    end
+    for (int entry = 0; entry < FORMER_QUEUE_DEPTH; entry++) begin
+      if (u_former.queue_valid_q[entry] &&
+          u_former.queue_entries_q[entry].instr.warp == observed_warp_q &&
+          reads_register(
+              u_former.queue_entries_q[entry].instr.src_valid,
+              u_former.queue_entries_q[entry].instr.src_reg,
+              observed_reg_q
+          )) begin
+        former_unread = former_unread + subwarp_count(u_former.queue_entries_q[entry].mask);
+      end
+    end
+  end
+
+  always_comb begin
+    logic output_reads;
+    logic work_reads;
+    output_reads = u_former.output_valid_q &&
+        u_former.output_subwarp_q.warp == u_props.watch_warp_q &&
+        reads_register(u_former.output_subwarp_q.src_valid, u_former.output_subwarp_q.src_reg,
+                       u_props.watch_dst_q);
+    work_reads = u_former.work_active && u_former.work_instr_q.warp == u_props.watch_warp_q &&
+        reads_register(u_former.work_instr_q.src_valid, u_former.work_instr_q.src_reg,
+                       u_props.watch_dst_q);
+    older_reads_dst = 1'b0;
+    watch_sources_match = 1'b1;
+    if (watch_stage_q == WATCH_QUEUE) begin
+      older_reads_dst = output_reads || work_reads;
+      for (int entry = 0; entry < FORMER_QUEUE_DEPTH; entry++) begin
+        if (entry_ahead[entry] && u_former.queue_valid_q[entry] &&
+            u_former.queue_entries_q[entry].mask != '0 &&
+            u_former.queue_entries_q[entry].instr.warp == u_props.watch_warp_q &&
+            reads_register(
+                u_former.queue_entries_q[entry].instr.src_valid,
+                u_former.queue_entries_q[entry].instr.src_reg,
+                u_props.watch_dst_q
+            )) begin
+          older_reads_dst = 1'b1;
+        end
+      end
+      watch_sources_match =
+          u_former.queue_entries_q[watch_slot_q].instr.src_valid == watch_src_valid_q &&
+          u_former.queue_entries_q[watch_slot_q].instr.src_reg == watch_src_reg_q;
+    end else if (watch_stage_q == WATCH_WORK) begin
+      older_reads_dst = u_props.watch_ahead_q != '0 && output_reads;
+      watch_sources_match = u_former.work_instr_q.src_valid == watch_src_valid_q &&
+          u_former.work_instr_q.src_reg == watch_src_reg_q &&
+          (u_props.watch_ahead_q != '0 || !u_former.output_valid_q ||
+           u_former.output_subwarp_q.src_valid == watch_src_valid_q &&
+           u_former.output_subwarp_q.src_reg == watch_src_reg_q);
+    end else begin
+      watch_sources_match = u_former.output_subwarp_q.src_valid == watch_src_valid_q &&
+          u_former.output_subwarp_q.src_reg == watch_src_reg_q;
+    end
+  end
+
+  // invariants of the scoreboard and scheduler, for the observed register
+  always_comb begin
+    if (rst_n) begin
+      a_pending_count :
+      assert (u_props.pending_q[observed_warp_q][observed_reg_q] ==
+                                {1'b0, u_scoreboard.count_q[observed_warp_q][observed_reg_q]} &&
+                                u_scoreboard.count_q[observed_warp_q][observed_reg_q] <=
+                                count_t'(ROWS));
+      a_unread_count :
+      assert (SUM_W'(u_props.unread_q[observed_warp_q][observed_reg_q]) == former_unread);
+      a_queue_count :
+      assert (u_scheduler.queue_count_q <= ($clog2(FORMER_QUEUE_DEPTH + 1))'(FORMER_QUEUE_DEPTH));
+    end
+  end
+
+  for (genvar warp = 0; warp < NUM_WARPS; warp++) begin : g_warp_lemmas
+    always_comb begin
+      if (rst_n) begin
+        a_picked :
+        assert (u_scheduler.picked_q[warp] ==
+                           (sched_issue_valid_s1 && sched_issue_s1.warp == warp_t'(warp)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && u_props.watch_valid_q) begin
+      a_watch_sources : assert (watch_sources_match);
+      if (u_props.watch_warp_q == observed_warp_q) begin
+        a_watch_not_older :
+        assert (!reads_register(
+            watch_src_valid_q, watch_src_reg_q, observed_reg_q
+        ) || !u_props.watch_older_q[observed_reg_q]);
+        if (u_props.watch_first_q && u_props.watch_dst_valid_q &&
+            u_props.watch_dst_q == observed_reg_q) begin
+          a_watch_dst_read :
+          assert (!older_reads_dst && !u_props.collector_unread(observed_warp_q, observed_reg_q));
+        end
+      end
+    end
+  end
+
+  // cases the proof must reach: a head held back by a hazard and picked once it clears, and the
+  // same instruction at its collector
+  logic [NUM_WARPS-1:0] raw_held_q;
+  logic [NUM_WARPS-1:0] waw_held_q;
+  logic [NUM_WARPS-1:0] war_held_q;
+  logic [NUM_WARPS-1:0] raw_now;
+  logic [NUM_WARPS-1:0] waw_now;
+  logic [NUM_WARPS-1:0] war_now;
+  logic                 pick_exec;
+  logic                 pick_raw_held_q;
+  logic                 pick_war_held_q;
+  logic                 watch_raw_held_q;
+  logic                 watch_war_held_q;
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      instr_t head;
+      head = ibuf_head_instr[warp];
+      raw_now[warp] = 1'b0;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (head.src_valid[source] && u_props.pending_q[warp][head.src_reg[source]] != '0) begin
+          raw_now[warp] = 1'b1;
+        end
+      end
+      waw_now[warp] = head.dst_valid && u_props.pending_q[warp][head.dst_reg] != '0;
+      war_now[warp] = head.dst_valid && (u_props.unread_q[warp][head.dst_reg] != '0 ||
+                                         u_props.collector_unread(warp_t'(warp), head.dst_reg));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_held_q <= '0;
+      waw_held_q <= '0;
+      war_held_q <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (!ibuf_head_valid[warp] || !is_exec_unit(
+                ibuf_head_instr[warp].unit
+            ) || sched_ibuf_pop_valid_s0 && sched_ibuf_pop_warp_s0 == warp_t'(warp)) begin
+          raw_held_q[warp] <= 1'b0;
+          waw_held_q[warp] <= 1'b0;
+          war_held_q[warp] <= 1'b0;
+        end else begin
+          raw_held_q[warp] <= raw_held_q[warp] || raw_now[warp];
+          waw_held_q[warp] <= waw_held_q[warp] || waw_now[warp];
+          war_held_q[warp] <= war_held_q[warp] || war_now[warp];
+        end
+      end
+    end
+  end
+
+  assign pick_exec = sched_ibuf_pop_valid_s0 && is_exec_unit(pick_instr.unit);
+
+  always_ff @(posedge clk) begin
+    pick_raw_held_q <= raw_held_q[sched_ibuf_pop_warp_s0];
+    pick_war_held_q <= war_held_q[sched_ibuf_pop_warp_s0];
+    if (u_props.watch_start) begin
+      watch_raw_held_q <= pick_raw_held_q;
+      watch_war_held_q <= pick_war_held_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_raw_pick : cover (pick_exec && raw_held_q[sched_ibuf_pop_warp_s0]);
+      c_waw_pick : cover (pick_exec && waw_held_q[sched_ibuf_pop_warp_s0]);
+      c_war_pick : cover (pick_exec && war_held_q[sched_ibuf_pop_warp_s0]);
+      c_raw_collect : cover (u_props.transfer && u_props.watch_own && watch_raw_held_q);
+      c_war_collect :
+      cover (u_props.transfer && u_props.watch_own && u_props.watch_first_q && watch_war_held_q);
     end
   end
 
