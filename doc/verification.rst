@@ -487,29 +487,118 @@ of 8. Each property is asserted twice on the same condition signals of
 proof, and as concurrent SVA in the checker, which is bound into ``gzws_top`` in
 every top-level test.
 
+The proofs are unbounded. Each ``prove`` task is a k-induction with the
+``smtbmc`` engine, and each ``cover`` task must reach every cover statement of
+its harness, so that the cases the proof is about are shown to occur. Run times
+are the wall-clock times of each task in one ``make formal`` run on a shared
+8-core machine under heavy load (load average about 22), Yosys front end
+included. The whole target took 4 min 7 s (2 min 58 s of CPU time). SymbiYosys
+runs the tasks of one file in parallel, the hazard tasks with the ``bitwuzla``
+solver, which decides its induction step where ``yices`` had not finished
+after five minutes.
+
 .. list-table::
    :header-rows: 1
+   :widths: 26 14 14 28 8 10
 
    * - Property
-     - Harness
-     - Result
-   * - every active thread is emitted exactly once, in exactly *k* sub-warps
-       (variants R and C)
-     - ``gzws_former_formal``
-     - bounded, 13 cycles
-   * - no pick or issue with a pending write on a source or destination
-     - ``gzws_hazard_formal``
-     - bounded, 9 cycles
-   * - no allocation with a source owed by an earlier instruction
-     - ``gzws_hazard_formal``
-     - bounded, 9 cycles, a depth at which no dependent pair reaches a
-       collector, so this property is not yet exercised
+     - Harness and task
+     - Mode
+     - Covers reached (cover task, step)
+     - Run time
+     - Target
+   * - every active thread is emitted exactly once, in exactly *k* sub-warps,
+       *k* being the number of non-empty rows (variant R)
+     - ``gzws_former``, ``r_prove``
+     - unbounded, induction depth 10
+     - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
+       (4), ``c_full_warp`` (5), ``c_behind_full_queue`` (11), in ``r_cover``
+     - 49 s, cover 37 s
+     - ``make formal``
+   * - column packing: every active thread exactly once, in exactly as many
+       sub-warps as the fullest column has threads (variant C)
+     - ``gzws_former``, ``c_prove``
+     - unbounded, induction depth 10
+     - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
+       (4), ``c_rows_packed`` (4), ``c_full_warp`` (5),
+       ``c_behind_full_queue`` (11), in ``c_cover``
+     - 54 s, cover 41 s
+     - ``make formal``
+   * - RAW and WAW at the pick and at issue: no source or destination of the
+       instruction has a pending write
+     - ``gzws_hazard``, ``prove``
+     - unbounded, induction depth 2
+     - ``c_raw_pick`` (7), ``c_waw_pick`` (7)
+     - 181 s, cover 191 s
+     - ``make formal``
+   * - RAW at a collector: no source of an allocated sub-warp is owed a write
+       by an earlier instruction
+     - ``gzws_hazard``, ``prove``
+     - unbounded, induction depth 2
+     - ``c_raw_collect`` (11)
+     - (same run)
+     - ``make formal``
+   * - WAR at the pick: the destination is not a source that an older
+       instruction of the warp has yet to read
+     - ``gzws_hazard``, ``prove``
+     - unbounded, induction depth 2
+     - ``c_war_pick`` (10)
+     - (same run)
+     - ``make formal``
+   * - WAR at a collector: when the first sub-warp of an instruction is
+       allocated, no collector still has its destination unread
+     - ``gzws_hazard``, ``prove``
+     - unbounded, induction depth 2
+     - ``c_war_collect`` (14)
+     - (same run)
+     - ``make formal``
 
-The hazard harness assumes that a buffer head is held until it is popped or
-flushed, that masks are never empty and *k* is their count of non-empty rows,
-that releases come only for issued and unreleased writes, at most one per
-register per cycle, and that credits return only while charged. Launch and
-records without a write are tied off.
+The covers of the former count one watched instruction, issued at a free
+cycle. ``c_subwarps`` is reached when its last sub-warp is allocated after
+exactly *k* sub-warps, for every *k* from 1 to ``ROWS``.
+``c_single_thread`` is an instruction with one active thread (in variant C the
+corner case of a sub-warp with a single lane), and ``c_rows_packed`` a variant C
+sub-warp whose lanes carry different rows. ``c_behind_full_queue`` is an
+instruction of two sub-warps issued behind three queued instructions, a busy
+working register and a stalled output, which is the longest wait in the former.
+The hazard covers each follow one instruction that was held at the buffer head
+by the hazard named and is then picked (``c_raw_pick``, ``c_waw_pick``,
+``c_war_pick``), or whose sub-warp reaches a collector after it was held
+(``c_raw_collect``, ``c_war_collect``), so each proof is shown to cover a
+dependent pair.
+
+Both harnesses watch one instruction at a time, chosen by a free input at
+issue, and identify its sub-warps by counting the sub-warps still owed by the
+instructions ahead of it. The invariants that make the properties inductive are
+stated in ``dv/formal/gzws_former_lemmas.svh`` and in the hazard harness, and
+are proved together with the properties:
+
+* the former queue holds a contiguous run of entries, and the scheduler's count
+  of them is exact,
+* the sub-warps owed equal the sum of *k* over the output register, the working
+  register and the queue,
+* the watched instruction sits in its queue slot, the working register or the
+  output register, with its remaining threads, its remaining count, its sources
+  and the number of sub-warps ahead of it,
+* the checker's pending count of the observed register equals the scoreboard's
+  and is at most ``ROWS``,
+* the checker's unread count of the observed register equals the reads still
+  owed by the former,
+* the scheduler's record of the last pick matches the instruction in S1.
+
+The hazard properties are kept per register in the checker. The hazard harness
+checks them for one warp and register chosen freely in the first cycle and held,
+which stands for every warp and register because no check of one register
+depends on another. The harness assumes that a buffer head is held until it is
+popped or flushed, that masks are never empty and *k* is their count of
+non-empty rows, that releases come only for issued and unreleased writes, at
+most one per register per cycle, and that credits return only while charged.
+The collectors are modelled in the harness: each reports its unread sources
+until a free input reads them, and frees itself only once all are read. Launch
+and records without a write are tied off. The checker in simulation takes the
+unread sources of the collectors from ``gzws_operand`` as they are reported to
+the scoreboard, and counts the reads of sub-warps not yet in a collector
+itself.
 
 Mutants
 -------
