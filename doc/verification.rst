@@ -491,8 +491,8 @@ The proofs are unbounded. Each ``prove`` task is a k-induction with the
 ``smtbmc`` engine, and each ``cover`` task must reach every cover statement of
 its harness, so that the cases the proof is about are shown to occur. Run times
 are the wall-clock times of each task in one ``make formal`` run on a shared
-8-core machine under heavy load (load average about 22), Yosys front end
-included. The whole target took 4 min 7 s (2 min 58 s of CPU time). SymbiYosys
+8-core machine under heavy load (load average about 28), Yosys front end
+included. The whole target took 3 min 25 s (3 min 0 s of CPU time). SymbiYosys
 runs the tasks of one file in parallel, the hazard tasks with the ``bitwuzla``
 solver, which decides its induction step where ``yices`` had not finished
 after five minutes.
@@ -513,7 +513,7 @@ after five minutes.
      - unbounded, induction depth 10
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_full_warp`` (5), ``c_behind_full_queue`` (11), in ``r_cover``
-     - 49 s, cover 37 s
+     - 34 s, cover 29 s
      - ``make formal``
    * - column packing: every active thread exactly once, in exactly as many
        sub-warps as the fullest column has threads (variant C)
@@ -522,14 +522,14 @@ after five minutes.
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_rows_packed`` (4), ``c_full_warp`` (5),
        ``c_behind_full_queue`` (11), in ``c_cover``
-     - 54 s, cover 41 s
+     - 38 s, cover 27 s
      - ``make formal``
    * - RAW and WAW at the pick and at issue: no source or destination of the
        instruction has a pending write
      - ``gzws_hazard``, ``prove``
      - unbounded, induction depth 2
      - ``c_raw_pick`` (7), ``c_waw_pick`` (7)
-     - 181 s, cover 191 s
+     - 155 s, cover 164 s
      - ``make formal``
    * - RAW at a collector: no source of an allocated sub-warp is owed a write
        by an earlier instruction
@@ -595,10 +595,11 @@ non-empty rows, that releases come only for issued and unreleased writes, at
 most one per register per cycle, and that credits return only while charged.
 The collectors are modelled in the harness: each reports its unread sources
 until a free input reads them, and frees itself only once all are read. Launch
-and records without a write are tied off. The checker in simulation takes the
-unread sources of the collectors from ``gzws_operand`` as they are reported to
-the scoreboard, and counts the reads of sub-warps not yet in a collector
-itself.
+and records without a write are tied off, and so is the count of records taken
+by writeback, which feeds only the idle-record error. The checker in simulation
+takes the unread sources of the collectors from ``gzws_operand`` as they are
+reported to the scoreboard, and counts the reads of sub-warps not yet in a
+collector itself.
 
 Mutants
 -------

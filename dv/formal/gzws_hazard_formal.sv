@@ -40,6 +40,7 @@ module gzws_hazard_formal
   logic [NUM_WARPS-1:0] scoreboard_sched_pass;
   logic [NUM_WARPS-1:0] scoreboard_sched_long_wait;
   logic [NUM_WARPS-1:0] scoreboard_warp_drained;
+  logic [NUM_WARPS-1:0] scoreboard_writeback_owed;
   logic former_sched_queue_pop;
   logic former_operand_alloc_valid_c0;
   subwarp_t former_operand_alloc_c0;
@@ -258,13 +259,16 @@ module gzws_hazard_formal
       .sched_issue_s1                    (sched_issue_s1),
       .former_scoreboard_reads           (former_scoreboard_reads),
       .operand_scoreboard_reads          (operand_scoreboard_reads),
+      .writeback_scoreboard_taken_valid  ('0),
+      .writeback_scoreboard_taken_warp   ('0),
       .writeback_scoreboard_release_valid(writeback_scoreboard_release_valid),
       .writeback_scoreboard_release      (writeback_scoreboard_release),
       .launch_warp_start_valid           (1'b0),
       .launch_warp_start                 ('0),
       .scoreboard_sched_pass             (scoreboard_sched_pass),
       .scoreboard_sched_long_wait        (scoreboard_sched_long_wait),
-      .scoreboard_warp_drained           (scoreboard_warp_drained)
+      .scoreboard_warp_drained           (scoreboard_warp_drained),
+      .scoreboard_writeback_owed         (scoreboard_writeback_owed)
   );
 
   gzws_former u_former (
