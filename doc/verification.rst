@@ -586,6 +586,12 @@ are proved together with the properties:
   owed by the former,
 * the scheduler's record of the last pick matches the instruction in S1.
 
+Two deliberate test bugs, each applied to a copy of the RTL outside the tree,
+show that the proofs are not vacuous. Dropping one thread from the former's
+remaining mask fails ``a_owed_total`` at step 4 of the variant R proof, and
+removing the WAR term from the scoreboard's hazard check fails
+``a_hazard_war_pick`` at step 6 of a bounded run of the hazard harness.
+
 The hazard properties are kept per register in the checker. The hazard harness
 checks them for one warp and register chosen freely in the first cycle and held,
 which stands for every warp and register because no check of one register
