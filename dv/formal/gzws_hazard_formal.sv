@@ -21,6 +21,7 @@ module gzws_hazard_formal
 );
 
   localparam int CREDIT_W = 8;
+  localparam int QUEUE_COUNT_W = $clog2(FORMER_QUEUE_DEPTH + 1);
 
   logic started_q = 1'b0;
 
@@ -339,14 +340,12 @@ module gzws_hazard_formal
     end
   end
 
-  logic [$clog2(FORMER_QUEUE_DEPTH + 1)-1:0] queue_used;
+  logic [QUEUE_COUNT_W-1:0] queue_used;
+  logic                     issue_exec;
 
   // the scheduler counts an entry from the pick, one cycle before the former queue is written
-  assign queue_used = u_scheduler.queue_count_q - ($clog2(
-      FORMER_QUEUE_DEPTH + 1
-  ))'(sched_issue_valid_s1 && is_exec_unit(
-      sched_issue_s1.instr.unit
-  ));
+  assign issue_exec = sched_issue_valid_s1 && is_exec_unit(sched_issue_s1.instr.unit);
+  assign queue_used = u_scheduler.queue_count_q - QUEUE_COUNT_W'(issue_exec);
 
   `include "gzws_former_lemmas.svh"
 
@@ -450,8 +449,7 @@ module gzws_hazard_formal
                                 count_t'(ROWS));
       a_unread_count :
       assert (SUM_W'(u_props.unread_q[observed_warp_q][observed_reg_q]) == former_unread);
-      a_queue_count :
-      assert (u_scheduler.queue_count_q <= ($clog2(FORMER_QUEUE_DEPTH + 1))'(FORMER_QUEUE_DEPTH));
+      a_queue_count : assert (u_scheduler.queue_count_q <= QUEUE_COUNT_W'(FORMER_QUEUE_DEPTH));
     end
   end
 
