@@ -1,6 +1,5 @@
-// invariants of the former and of the watched instruction that make the proofs inductive; the
-// including harness names the former u_former, the property checker u_props, and supplies the
-// scheduler's count of former queue entries as queue_used
+// the harness that includes these invariants names the former u_former and the property checker
+// u_props, and gives the scheduler's count of former queue entries as queue_used
 localparam int LEMMA_INDEX_W = $clog2(FORMER_QUEUE_DEPTH);
 localparam int LEMMA_ENTRIES_W = $clog2(FORMER_QUEUE_DEPTH + 1);
 localparam int SUM_W = $clog2((FORMER_QUEUE_DEPTH + 2) * ROWS + 2);

@@ -113,12 +113,7 @@ module gzws_hazard_formal
   // active masks are never empty and k matches the packing
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      reconv_sched_count[warp] = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        if (VARIANT == VARIANT_R && warp_mask[warp][row*NUM_LANES+:NUM_LANES] != '0) begin
-          reconv_sched_count[warp] = reconv_sched_count[warp] + 1'b1;
-        end
-      end
+      reconv_sched_count[warp] = u_props.subwarp_count(warp_mask[warp]);
       assume (warp_mask[warp] != '0);
     end
   end
