@@ -489,13 +489,14 @@ every top-level test.
 
 The proofs are unbounded. Each ``prove`` task is a k-induction with the
 ``smtbmc`` engine, and each ``cover`` task must reach every cover statement of
-its harness, so that the cases the proof is about are shown to occur. Run times
-are the wall-clock times of each task in one ``make formal`` run on a shared
-8-core machine under heavy load (load average about 28), Yosys front end
-included. The whole target took 3 min 25 s (3 min 0 s of CPU time). SymbiYosys
-runs the tasks of one file in parallel, the hazard tasks with the ``bitwuzla``
-solver, which decides its induction step where ``yices`` had not finished
-after five minutes.
+its harness, so that the cases the proof is about are shown to occur. The run
+times in the table are the CPU times that SymbiYosys reports for each task,
+Yosys front end included, from one ``make formal`` run on a shared 8-core
+machine. SymbiYosys runs the tasks of one file in parallel. Under a load average
+of about 40 the whole target took 8 min 25 s of wall-clock time, and an earlier
+run of the same proofs under a load average of about 28 took 3 min 25 s. The
+hazard tasks use the ``bitwuzla`` solver, which decides their induction step
+where ``yices`` had not finished after five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -513,7 +514,7 @@ after five minutes.
      - unbounded, induction depth 10
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_full_warp`` (5), ``c_behind_full_queue`` (11), in ``r_cover``
-     - 34 s, cover 29 s
+     - 44 s, cover 33 s
      - ``make formal``
    * - column packing: every active thread exactly once, in exactly as many
        sub-warps as the fullest column has threads (variant C)
@@ -522,14 +523,14 @@ after five minutes.
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_rows_packed`` (4), ``c_full_warp`` (5),
        ``c_behind_full_queue`` (11), in ``c_cover``
-     - 38 s, cover 27 s
+     - 52 s, cover 34 s
      - ``make formal``
    * - RAW and WAW at the pick and at issue: no source or destination of the
        instruction has a pending write
      - ``gzws_hazard``, ``prove``
      - unbounded, induction depth 2
-     - ``c_raw_pick`` (7), ``c_waw_pick`` (7)
-     - 155 s, cover 164 s
+     - ``c_raw_pick`` (7), ``c_waw_pick`` (7), in ``cover``
+     - 143 s, cover 263 s
      - ``make formal``
    * - RAW at a collector: no source of an allocated sub-warp is owed a write
        by an earlier instruction
@@ -553,8 +554,15 @@ after five minutes.
      - (same run)
      - ``make formal``
 
-The covers of the former count one watched instruction, issued at a free
-cycle. ``c_subwarps`` is reached when its last sub-warp is allocated after
+The hazard harness is built for variant R, the first-release build. The
+scheduler and scoreboard do not depend on the variant, and the harness takes *k*
+from the variant's packing, so it also builds for variant C. Its ``prove`` and
+``cover`` tasks were run once on variant C with ``sby`` and passed, with the
+same cover steps, but they are not part of ``make formal``, because they would
+double the time of its longest file.
+
+The covers of the former follow one watched instruction, chosen freely at
+issue. ``c_subwarps`` is reached when its last sub-warp is allocated after
 exactly *k* sub-warps, for every *k* from 1 to ``ROWS``.
 ``c_single_thread`` is an instruction with one active thread (in variant C the
 corner case of a sub-warp with a single lane), and ``c_rows_packed`` a variant C
@@ -596,9 +604,10 @@ The hazard properties are kept per register in the checker. The hazard harness
 checks them for one warp and register chosen freely in the first cycle and held,
 which stands for every warp and register because no check of one register
 depends on another. The harness assumes that a buffer head is held until it is
-popped or flushed, that masks are never empty and *k* is their count of
-non-empty rows, that releases come only for issued and unreleased writes, at
-most one per register per cycle, and that credits return only while charged.
+popped or flushed, that masks are never empty and *k* is the variant's
+sub-warp count of the mask, that releases come only for issued and unreleased
+writes, at most one per register per cycle, and that credits return only while
+charged.
 The collectors are modelled in the harness: each reports its unread sources
 until a free input reads them, and frees itself only once all are read. Launch
 and records without a write are tied off, and so is the count of records taken
