@@ -5,7 +5,8 @@ module gzws_scheduler_bound_checker
     parameter int QUEUE_COUNT_W = 3,
     localparam int RETURN_GAP = 4,
     localparam int POP_GAP = 4,
-    localparam int WAIT_BOUND = 250,
+    localparam int WAIT_BOUND = 2 * GROUP_WAIT_LIMIT + CREDIT_WAIT_LIMIT +
+        NUM_WARPS * (RETURN_GAP + POP_GAP),
     localparam int WAIT_W = $clog2(WAIT_BOUND + 1),
     localparam int GAP_W = $clog2(RETURN_GAP + POP_GAP + 1)
 ) (
