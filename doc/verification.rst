@@ -504,12 +504,143 @@ every top-level test.
      - ``gzws_hazard_formal``
      - bounded, 9 cycles, a depth at which no dependent pair reaches a
        collector, so this property is not yet exercised
+   * - every valid lane of every source of a sub-warp is read exactly once,
+       from bank (register + warp + row) mod ``NUM_BANKS`` of its own row at
+       address {warp, row, register / ``NUM_BANKS``}, with no write on that bank
+       in the same cycle, and a complete collector holds the words those reads
+       returned (variants R and C)
+     - ``gzws_operand_formal``
+     - R: unbounded. C: unbounded for the reads, bounded at 12 cycles for the
+       words held, because a 20-minute ``abc pdr`` run on every variant C
+       property ended undecided
+   * - a collector is complete within ``READ_WAIT_MAX`` + ``NUM_COLLECTORS`` x
+       ``NUM_SOURCES`` - 1 cycles of its allocation (8 at the proof size, and
+       reached), and is never reallocated while it holds a sub-warp
+       (variants R and C)
+     - ``gzws_operand_formal``
+     - unbounded
+   * - the mask of a stack level when the warp returns to it equals the mask
+       at the divergence that made it a reconvergence entry, less the threads
+       that exited in between, and the active mask never holds an exited thread
+     - ``gzws_reconv_formal``
+     - bounded, 22 cycles
+   * - a warp that stays ready is picked within 2 x ``GROUP_WAIT_LIMIT`` +
+       ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (176 at the proof size)
+       while credits and queue entries come back within 4 cycles
+     - ``gzws_scheduler_formal``
+     - fails, undecided after 300 seconds (a known issue, see below)
 
 The hazard harness assumes that a buffer head is held until it is popped or
 flushed, that masks are never empty and *k* is their count of non-empty rows,
 that releases come only for issued and unreleased writes, at most one per
 register per cycle, and that credits return only while charged. Launch and
 records without a write are tied off.
+
+The second-release properties are computed by their own bound checkers
+(``gzws_operand_rows_checker``, ``gzws_reconv_mask_checker`` and
+``gzws_scheduler_bound_checker``), which are bound into their units in every
+top-level test. The harnesses assert the same condition signals immediately.
+Unbounded results come from ``abc pdr``, and bounded ones from ``abc bmc3``.
+Each harness has cover statements, run as ``cover`` tasks of its ``.sby`` file,
+that show its cases reached within the depth of any bounded task.
+
+The operand harness drives the ports of ``gzws_operand``. Sub-warps have at
+least one valid lane, and in variant R all lanes carry one row. Dispatch takes
+only complete collectors, and writes keep off banks that an urgent read holds,
+which are the contracts of dispatch and writeback that
+``gzws_operand_checker`` asserts. The register banks are replaced by
+``dv/formal/gzws_ram_1rw_free.sv``, which stores nothing and returns a free
+bit in bit 0 of every read, so the proof checks which bank and address each
+word comes from rather than what the banks hold. Every bit of a word takes the
+same path. Writes may come in any cycle to any lane, bank and address. The
+completion bound follows from the urgent reads. Two cycles after an
+allocation, every read of an older collector that is still pending has waited
+``READ_WAIT_MAX`` cycles, and a cycle later so have those of the new
+sub-warp. An urgent read wins over writes, so from then on each cycle grants
+one read on the bank, the oldest first, until the last read of the collector
+is granted. At most ``NUM_COLLECTORS`` x ``NUM_SOURCES`` reads are granted in
+that time, and the collector is complete in the cycle its last word returns.
+The covers reach a collector still incomplete one cycle before the bound,
+three distinct sources, a shared source, a refill in the cycle of a take and,
+in variant C, lanes of one sub-warp in different rows.
+
+Two deliberate test bugs, each applied to a copy of the RTL, were caught: the
+collector taking its word from the other bank of the lane (``a_read_data``), and
+a popped entry keeping its exited threads (``a_mask_exited``).
+
+The reconvergence harness checks one stack level, chosen freely as a warp and
+a depth in the first cycle, so every level is covered. The stack RAM is
+replaced by ``dv/formal/gzws_ram_1rw_tracked.sv``, which keeps only the word at
+that level's address and returns free data for every other address, so the
+other levels of the stack may hold anything. The scheduler is modeled: a warp
+is issued only if it was ready in the previous cycle and not issued then, with
+its current sub-warp count. Branch records arrive only for a warp with a branch
+pending and records owed, with any lanes and taken bits. Launches go to idle
+slots with a non-empty mask, and only the watched slot and the one after it
+are launched. Buffer heads carry any PC. The covers reach a return to the
+watched level with a non-empty mask, one with threads exited in between (15
+cycles), and a return to level 2 inside an outer divergence (21 cycles).
+
+The scheduler harness uses fetch groups of 2 warps, so the build has two
+groups, with ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` as in the RTL,
+which takes neither as a parameter. A warp is ready when its buffer head is
+valid, the reconvergence unit reports it ready and live, and the head passes
+the scoreboard. The harness assumes that a ready warp stays ready with the
+same head and sub-warp count until it is picked and is then neither waiting on
+a long-latency result nor at a barrier, that a unit with charged credits
+returns one at least every 4 cycles (``RETURN_GAP``), that the former queue
+pops at least every 4 cycles while it holds entries (``POP_GAP``), and that no
+warp is launched. The bound is the one the fetch-group and reservation rules
+are meant to give: at most ``GROUP_WAIT_LIMIT`` cycles outside the active
+group, once more ``GROUP_WAIT_LIMIT`` while an overdue warp of another group
+is served, ``CREDIT_WAIT_LIMIT`` refused cycles before the warp reserves its
+unit, and then at most ``RETURN_GAP`` + ``POP_GAP`` for each warp served ahead
+of it. The bound checker asserts it in simulation only for a wait during which
+the credits and queue entries came back within those gaps.
+
+The proof does not hold. A warp *x* that is overdue inside the active group
+can wait for a unit that a warp *y* of another group has reserved. *y* is
+overdue too, but the group does not move while an overdue warp is inside it,
+and *y* cannot be picked from outside because a group mate of *x* takes every
+queue entry that frees. With one credit charged and one returned every 4
+cycles the pattern repeats, so neither *x* nor *y* is picked. ``abc pdr`` does
+not decide the property within the 300-second limit of the task, which
+therefore fails, and the shortest trace from reset is longer than
+``GROUP_WAIT_LIMIT`` cycles. The harness holds covers of a group move pulled
+by an overdue warp, a credit reservation, and a pick of the reserving warp, but
+no cover task runs them, because ``smtbmc`` took over 9 minutes to reach step 33
+of the more than 66 steps they need.
+
+The times below were measured with ``sby -f`` on each task on a machine shared
+with other jobs, where wall time ran about five times the process time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Process time
+   * - ``gzws_operand`` ``place_r``, ``data_r``, ``progress_r``
+     - pass, unbounded
+     - 7 s, 73 s, 6 s
+   * - ``gzws_operand`` ``place_c``, ``progress_c``
+     - pass, unbounded
+     - 21 s, 118 s
+   * - ``gzws_operand`` ``data_c``
+     - pass, 12 cycles
+     - 65 s
+   * - ``gzws_operand`` ``cover_r``, ``cover_c``
+     - pass, every cover reached by step 10
+     - 6 s, 11 s
+   * - ``gzws_reconv`` ``bounded``
+     - pass, 22 cycles
+     - 48 s
+   * - ``gzws_reconv`` ``cover``
+     - pass, covers reached at steps 15, 16 and 21
+     - 83 s
+   * - ``gzws_scheduler``
+     - fails, undecided at the 300-second limit
+     - 300 s
 
 Mutants
 -------

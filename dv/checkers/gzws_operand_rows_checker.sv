@@ -2,7 +2,7 @@ module gzws_operand_rows_checker
   import gzws_pkg::*;
 #(
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES,
+    localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES - 1,
     localparam int AGE_W = $clog2(COLLECT_BOUND + 1)
 ) (
     input logic clk,

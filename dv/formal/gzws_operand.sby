@@ -1,5 +1,7 @@
 [tasks]
-prove_r prove r
+place_r prove r
+data_r prove r
+progress_r prove r
 place_c prove c
 data_c bounded c
 progress_c prove c
@@ -19,7 +21,10 @@ data_c: abc bmc3
 cover: smtbmc yices
 
 [script]
-r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+place_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+data_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=2 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+progress_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=4 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+cover_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
 place_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
 data_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -G CHECKS=2 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
 progress_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -G CHECKS=4 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal

@@ -12,7 +12,7 @@ module gzws_operand_formal
     input logic     [     NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] write_address
 );
 
-  localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES;
+  localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES - 1;
 
   logic                                                  started_q = 1'b0;
   logic                                                  rst_n;
