@@ -541,8 +541,9 @@ The second-release properties are computed by their own bound checkers
 ``gzws_scheduler_bound_checker``), which are bound into their units in every
 top-level test. The harnesses assert the same condition signals immediately.
 Unbounded results come from ``abc pdr``, and bounded ones from ``abc bmc3``.
-Each harness has cover statements, run as ``cover`` tasks of its ``.sby`` file,
-that show its cases reached within the depth of any bounded task.
+The operand and reconvergence harnesses have cover statements, run as
+``cover`` tasks of their ``.sby`` files, that show their cases reached within
+the depth of any bounded task.
 
 The operand harness drives the ports of ``gzws_operand``. Sub-warps have at
 least one valid lane, and in variant R all lanes carry one row. Dispatch takes
@@ -578,8 +579,9 @@ its current sub-warp count. Branch records arrive only for a warp with a branch
 pending and records owed, with any lanes and taken bits. Launches go to idle
 slots with a non-empty mask, and only the watched slot and the one after it
 are launched. Buffer heads carry any PC. The covers reach a return to the
-watched level with a non-empty mask, one with threads exited in between (15
-cycles), and a return to level 2 inside an outer divergence (21 cycles).
+watched level with a non-empty mask (15 cycles), one with threads exited in
+between (16 cycles), and a return to level 2 inside an outer divergence (21
+cycles).
 
 The scheduler harness uses fetch groups of 2 warps, so the build has two
 groups, with ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` as in the RTL,
@@ -602,8 +604,8 @@ The proof does not hold. A warp *x* that is overdue inside the active group
 can wait for a unit that a warp *y* of another group has reserved. *y* is
 overdue too, but the group does not move while an overdue warp is inside it,
 and *y* cannot be picked from outside because a group mate of *x* takes every
-queue entry that frees. With one credit charged and one returned every 4
-cycles the pattern repeats, so neither *x* nor *y* is picked. ``abc pdr`` does
+queue entry that frees. The group mate's credits come back as fast as it
+spends them, so the pattern repeats and neither *x* nor *y* is picked. ``abc pdr`` does
 not decide the property within the 300-second limit of the task, which
 therefore fails, and the shortest trace from reset is longer than
 ``GROUP_WAIT_LIMIT`` cycles. The harness holds covers of a group move pulled
