@@ -600,14 +600,15 @@ unit, and then at most ``RETURN_GAP`` + ``POP_GAP`` for each warp served ahead
 of it. The bound checker asserts it in simulation only for a wait during which
 the credits and queue entries came back within those gaps.
 
-The proof does not hold. A warp *x* that is overdue inside the active group
-can wait for a unit that a warp *y* of another group has reserved. *y* is
-overdue too, but the group does not move while an overdue warp is inside it,
-and *y* cannot be picked from outside because a group mate of *x* takes every
-queue entry that frees. The group mate's credits come back as fast as it
-spends them, so the pattern repeats and neither *x* nor *y* is picked. ``abc pdr`` does
-not decide the property within the 300-second limit of the task, which
-therefore fails, and the shortest trace from reset is longer than
+This harness first found a circular wait. A warp *x* that was overdue inside
+the active group waited for a unit that a warp *y* of another group had
+reserved. *y* was overdue too, but the group did not move while an overdue
+warp was inside it, and *y* could not be picked from outside because a group
+mate of *x* took every queue entry that freed, so neither was picked. The
+scheduler now gives a reservation holder outside the active group the group's
+pick priority. With that change the proof is still undecided: ``abc pdr`` does
+not conclude within the 300-second limit of the task, which therefore fails,
+and the shortest trace from reset that could break the bound is longer than
 ``GROUP_WAIT_LIMIT`` cycles. The harness holds covers of a group move pulled
 by an overdue warp, a credit reservation, and a pick of the reserving warp, but
 no cover task runs them, because ``smtbmc`` took over 9 minutes to reach step 33
@@ -642,7 +643,7 @@ with other jobs, where wall time ran about five times the process time.
      - 83 s
    * - ``gzws_scheduler``
      - fails, undecided at the 300-second limit
-     - 300 s
+     - 300 s of wall time
 
 Mutants
 -------
