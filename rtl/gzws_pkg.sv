@@ -28,6 +28,12 @@ package gzws_pkg;
 `ifndef GZWS_VARIANT
 `define GZWS_VARIANT 0
 `endif
+`ifndef GZWS_GROUP_WAIT_LIMIT
+`define GZWS_GROUP_WAIT_LIMIT 64
+`endif
+`ifndef GZWS_CREDIT_WAIT_LIMIT
+`define GZWS_CREDIT_WAIT_LIMIT 16
+`endif
 
   typedef enum logic {
     VARIANT_R = 1'b0,
@@ -52,12 +58,12 @@ package gzws_pkg;
   localparam int IBUF_DEPTH = 2;
   localparam int FORMER_QUEUE_DEPTH = 4;
   localparam int READ_WAIT_MAX = 3;
-  localparam int GROUP_WAIT_LIMIT = 64;
+  localparam int GROUP_WAIT_LIMIT = `GZWS_GROUP_WAIT_LIMIT;
   localparam int ALU_CREDITS = 32;
   localparam int MUL_CREDITS = 32;
   localparam int SFU_CREDITS = 32;
   localparam int LSU_CREDITS = 128;
-  localparam int CREDIT_WAIT_LIMIT = 16;
+  localparam int CREDIT_WAIT_LIMIT = `GZWS_CREDIT_WAIT_LIMIT;
   localparam int LAUNCH_WAIT_LIMIT = 16;
   localparam int WRITE_SLOT_DEPTH = 2;
   localparam logic [PC_W-1:0] PC_NONE = '1;
