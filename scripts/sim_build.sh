@@ -24,6 +24,22 @@ else
   tb_files=(dv/model/*.sv dv/tb/*.sv)
   design=()
 fi
+
+# SIM_DEFINES (+define+NAME=VALUE ...) replaces those macros of the file list in a
+# top-level build of its own, build/sim/top-BUILD-SIM_NAME
+if [ "$kind" = top ] && [ -n "${SIM_DEFINES:-}" ]; then
+  out=$out-${SIM_NAME:-custom}
+  mkdir -p "$out"
+  read -ra extra_defines <<< "$SIM_DEFINES"
+  cp "$file_list" "$out/files.f"
+  for define in "${extra_defines[@]}"; do
+    macro=${define#+define+}
+    macro=${macro%%=*}
+    sed -i "/^+define+$macro=/d" "$out/files.f"
+    echo "$define" >> "$out/files.f"
+  done
+  file_list=$out/files.f
+fi
 mkdir -p "$out"
 log=$out/build.log
 

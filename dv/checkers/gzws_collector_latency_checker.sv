@@ -1,0 +1,131 @@
+// the histogram is shared by every collector instance, so it lives in a package
+/* verilator lint_off DECLFILENAME */
+package gzws_collect_latency_pkg;
+  localparam int LATENCY_MAX = 255;
+
+  int unsigned histogram[LATENCY_MAX+1];
+  int unsigned instances = 0;
+  int unsigned reported = 0;
+
+  // latency at or above the given fraction of the samples
+  function automatic int percentile(real fraction);
+    longint unsigned total;
+    longint unsigned rank;
+    longint unsigned seen;
+    total = 0;
+    foreach (histogram[latency]) total += longint'(histogram[latency]);
+    if (total == 0) return -1;
+    rank = longint'($ceil(fraction * real'(total)));
+    if (rank == 0) rank = 1;
+    seen = 0;
+    foreach (histogram[latency]) begin
+      seen += longint'(histogram[latency]);
+      if (seen >= rank) return latency;
+    end
+    return LATENCY_MAX;
+  endfunction
+
+  function automatic longint unsigned samples();
+    samples = 0;
+    foreach (histogram[latency]) samples += longint'(histogram[latency]);
+  endfunction
+
+  function automatic int longest();
+    longest = -1;
+    foreach (histogram[latency]) if (histogram[latency] != 0) longest = latency;
+  endfunction
+
+  // a check is asked for by a kernel knob, or by a plusarg of the same name
+  function automatic int kernel_knob(string name);
+    string path;
+    string root;
+    string line;
+    string knob;
+    int value;
+    int file;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    if (!$value$plusargs("kernel=%s", path)) return -1;
+    if (!$value$plusargs("root=%s", root)) root = ".";
+    file = $fopen({root, "/", path}, "r");
+    if (file == 0) return -1;
+    value = -1;
+    while ($fgets(line, file) > 0) begin
+      int number;
+      if ($sscanf(line, ".knob %s %d", knob, number) == 2 && knob == name) value = number;
+    end
+    $fclose(file);
+    return value;
+  endfunction
+
+  function automatic bit report();
+    int median;
+    int tail;
+    int median_target;
+    int tail_target;
+    bit missed;
+    median = percentile(0.5);
+    tail = percentile(0.99);
+    $display("collect latency: %0d sub-warps, median %0d, 99th percentile %0d, longest %0d",
+             samples(), median, tail, longest());
+    median_target = kernel_knob("check_collect_median");
+    tail_target = kernel_knob("check_collect_p99");
+    missed = 1'b0;
+    if (median_target >= 0) begin
+      $display("FIGURE collect_median=%0d target=%0d %0s", median, median_target,
+               median >= 0 && median <= median_target ? "MET" : "MISSED");
+      missed |= median < 0 || median > median_target;
+    end
+    if (tail_target >= 0) begin
+      $display("FIGURE collect_p99=%0d target=%0d %0s", tail, tail_target,
+               tail >= 0 && tail <= tail_target ? "MET" : "MISSED");
+      missed |= tail < 0 || tail > tail_target;
+    end
+    return missed;
+  endfunction
+endpackage
+/* verilator lint_on DECLFILENAME */
+
+module gzws_collector_latency_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic arbiter_collector_alloc,
+    input logic collector_dispatch_complete
+);
+  import gzws_collect_latency_pkg::*;
+
+  logic waiting;
+  int   age;
+
+  initial instances++;
+
+  // a refill in the cycle of a take records the old sub-warp before the new one starts
+  always @(posedge clk) begin
+    if (rst_n && waiting && collector_dispatch_complete)
+      histogram[age > LATENCY_MAX ? LATENCY_MAX : age]++;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+      age <= 0;
+    end else if (arbiter_collector_alloc) begin
+      waiting <= 1'b1;
+      age <= 1;
+    end else if (waiting && collector_dispatch_complete) begin
+      waiting <= 1'b0;
+    end else if (waiting) begin
+      age <= age + 1;
+    end
+  end
+
+  // the last instance to finish prints the figures of all collectors
+  final begin
+    reported++;
+    if (reported == instances && samples() > 0) begin
+      if (report()) $fatal(1, "collect latency misses the target the kernel checks");
+    end
+  end
+
+endmodule
+
+bind gzws_collector gzws_collector_latency_checker u_collector_latency_checker (.*);
