@@ -11,6 +11,7 @@
 .knob dispatch_stall 0
 .knob writeback_stall 0
 .knob target_issue_rate 0.9
+.knob check_collect_p99 6
 
         shli    r60, r0, 4
         addi    r60, r60, 0x100000
