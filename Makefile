@@ -148,6 +148,31 @@ formal:
 	  grep -E 'summary|DONE' build/formal/$$name.log | sed 's/^.*\] /  /'; \
 	done
 
+# build C at each fetch-group size, with the issue rate and the group figures of each kernel
+GROUP_SIZES ?= 1 2 4 16
+GROUP_KERNELS := perf_issue_full perf_issue_row perf_issue_scattered perf_group_move
+
+.PHONY: perf-groups
+perf-groups:
+	@set -e; for size in $(GROUP_SIZES); do \
+	  echo "build C, fetch groups of $$size"; \
+	  SIM_DEFINES=+define+GZWS_GROUP_SIZE=$$size SIM_NAME=g$$size SIM_JOBS=$(SIM_JOBS) \
+	    scripts/sim_build.sh top c; \
+	done
+	@status=0; for size in $(GROUP_SIZES); do \
+	  for kernel in $(GROUP_KERNELS); do \
+	    key=$$kernel-c-g$$size; log=build/test/$$key.log; \
+	    TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $$key kernel/$$kernel build/sim/top-c-g$$size 28; \
+	    result=$$(cat build/test/$$key.result); \
+	    rate=$$(sed -n 's/^FIGURE issue_rate=\([0-9.]*\).*/\1/p' $$log); \
+	    wait=$$(sed -n 's/^FIGURE group_wait=\([0-9]*\).*/\1/p' $$log); \
+	    idle=$$(sed -n 's/^fetch groups of [0-9]*: \([0-9]*\) cycles without a pick.*/\1/p' $$log); \
+	    printf 'group size %-3s %-21s %-6s issue rate %-6s idle with a pickable warp %-6s longest outside wait %s\n' \
+	      $$size $$kernel $$result "$${rate:-missing}" "$${idle:-missing}" "$${wait:-none}"; \
+	    [ "$$result" = pass ] && [ -n "$$rate" ] && [ -n "$$idle" ] || status=1; \
+	  done; \
+	done; exit $$status
+
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn \

@@ -1,0 +1,139 @@
+// the probe reads the same pick and eligibility signals as the waiting-rule checker and
+// prints the fetch-group figures at the end of the test
+/* verilator lint_off SYNCASYNCNET */
+module gzws_scheduler_group_checker
+  import gzws_pkg::*;
+#(
+    parameter int QUEUE_COUNT_W = 3
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [    NUM_WARPS-1:0] eligible_q,
+    input logic [    NUM_WARPS-1:0] ibuf_head_valid,
+    input logic [    NUM_WARPS-1:0] credit_ok,
+    input logic [QUEUE_COUNT_W-1:0] queue_count_q,
+    input logic [    NUM_WARPS-1:0] pick_onehot,
+    input logic [    NUM_WARPS-1:0] active_members,
+    input logic [    NUM_WARPS-1:0] reconv_warp_live,
+    input logic [    NUM_WARPS-1:0] scoreboard_sched_long_wait,
+    input logic [    NUM_WARPS-1:0] reconv_sched_barrier_wait
+);
+
+  logic   [NUM_WARPS-1:0] ready;
+  logic   [NUM_WARPS-1:0] pickable;
+  logic   [NUM_WARPS-1:0] waiting_q;
+  int                     waited_q         [NUM_WARPS];
+  int                     pickable_q       [NUM_WARPS];
+  int                     outside_q        [NUM_WARPS];
+  logic                   group_stalled;
+  logic                   group_stalled_q;
+  logic   [NUM_WARPS-1:0] active_members_q;
+  logic                   started_q;
+  longint                 picks;
+  longint                 moves;
+  longint                 stalled_moves;
+  longint                 idle_with_pickable;
+  longint                 outside_waits;
+  int                     longest_wait;
+  int                     longest_wait_warp;
+  int                     longest_wait_pickable;
+  int                     longest_wait_outside;
+  longint                 stalled_cycles;
+  longint                 cycle;
+  longint                 longest_wait_cycle;
+
+  assign ready = eligible_q & ibuf_head_valid;
+  assign pickable = ready & credit_ok &
+      {NUM_WARPS{int'(queue_count_q) < FORMER_QUEUE_DEPTH}};
+  assign group_stalled = (active_members & reconv_warp_live & ~scoreboard_sched_long_wait &
+      ~reconv_sched_barrier_wait) == '0;
+
+  initial begin
+    picks = 0;
+    moves = 0;
+    stalled_moves = 0;
+    idle_with_pickable = 0;
+    outside_waits = 0;
+    longest_wait = 0;
+    longest_wait_warp = -1;
+    longest_wait_pickable = 0;
+    longest_wait_outside = 0;
+    stalled_cycles = 0;
+    cycle = 0;
+    longest_wait_cycle = -1;
+  end
+
+  // wait of a warp that became ready outside the active group, up to its pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      waited_q <= '{default: 0};
+      pickable_q <= '{default: 0};
+      outside_q <= '{default: 0};
+      group_stalled_q <= 1'b0;
+      active_members_q <= '0;
+      started_q <= 1'b0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (pick_onehot[warp] || !ready[warp]) begin
+          waiting_q[warp] <= 1'b0;
+          waited_q[warp] <= 0;
+          pickable_q[warp] <= 0;
+          outside_q[warp] <= 0;
+        end else if (waiting_q[warp] || !active_members[warp]) begin
+          waiting_q[warp] <= 1'b1;
+          waited_q[warp] <= waited_q[warp] + 1;
+          pickable_q[warp] <= pickable_q[warp] + int'(pickable[warp]);
+          outside_q[warp] <= outside_q[warp] + int'(!active_members[warp]);
+        end
+      end
+      group_stalled_q <= group_stalled;
+      active_members_q <= active_members;
+      started_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (pick_onehot != '0) picks++;
+      if (started_q && active_members != active_members_q) begin
+        moves++;
+        if (group_stalled_q) stalled_moves++;
+      end
+      if (pick_onehot == '0 && pickable != '0) idle_with_pickable++;
+      if (group_stalled && (reconv_warp_live & ~active_members) != '0) stalled_cycles++;
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (pick_onehot[warp] && waiting_q[warp]) begin
+          outside_waits++;
+          if (waited_q[warp] > longest_wait) begin
+            longest_wait = waited_q[warp];
+            longest_wait_warp = warp;
+            longest_wait_pickable = pickable_q[warp];
+            longest_wait_outside = outside_q[warp];
+            longest_wait_cycle = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    if (picks > 0) begin
+      $display(
+          "fetch groups of %0d: %0d moves, %0d of them off a group stalled on long-latency results or a barrier, %0d cycles stalled with a live warp outside",
+          GROUP_SIZE, moves, stalled_moves, stalled_cycles);
+      $display("fetch groups of %0d: %0d cycles without a pick while a warp had credits and queue space",
+               GROUP_SIZE, idle_with_pickable);
+      if (outside_waits > 0)
+        $display(
+            "FIGURE group_wait=%0d limit=%0d (warp %0d picked at clock %0d, longest of %0d waits from ready outside the active group to pick: %0d cycles outside, %0d with credits and queue space)",
+            longest_wait, GROUP_WAIT_LIMIT, longest_wait_warp, longest_wait_cycle, outside_waits,
+            longest_wait_outside, longest_wait_pickable);
+    end
+  end
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind gzws_scheduler gzws_scheduler_group_checker u_scheduler_group_checker (.*);
