@@ -49,8 +49,9 @@ package gzws_collect_latency_pkg;
     file = $fopen({root, "/", path}, "r");
     if (file == 0) return -1;
     value = -1;
-    while ($fgets(line, file) > 0) begin
+    forever begin
       int number;
+      if ($fgets(line, file) == 0) break;
       if ($sscanf(line, ".knob %s %d", knob, number) == 2 && knob == name) value = number;
     end
     $fclose(file);
@@ -64,7 +65,7 @@ package gzws_collect_latency_pkg;
     int tail_target;
     bit missed;
     median = percentile(0.5);
-    tail = percentile(0.99);
+    tail   = percentile(0.99);
     $display("collect latency: %0d sub-warps, median %0d, 99th percentile %0d, longest %0d",
              samples(), median, tail, longest());
     median_target = kernel_knob("check_collect_median");
@@ -95,13 +96,15 @@ module gzws_collector_latency_checker (
 
   logic waiting;
   int   age;
+  int   bin;
+
+  assign bin = age > LATENCY_MAX ? LATENCY_MAX : age;
 
   initial instances++;
 
   // a refill in the cycle of a take records the old sub-warp before the new one starts
   always @(posedge clk) begin
-    if (rst_n && waiting && collector_dispatch_complete)
-      histogram[age > LATENCY_MAX ? LATENCY_MAX : age]++;
+    if (rst_n && waiting && collector_dispatch_complete) histogram[bin]++;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

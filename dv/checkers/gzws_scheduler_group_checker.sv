@@ -6,25 +6,28 @@ module gzws_scheduler_group_checker
 #(
     parameter int QUEUE_COUNT_W = 3
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [    NUM_WARPS-1:0] eligible_q,
-    input logic [    NUM_WARPS-1:0] ibuf_head_valid,
-    input logic [    NUM_WARPS-1:0] credit_ok,
-    input logic [QUEUE_COUNT_W-1:0] queue_count_q,
-    input logic [    NUM_WARPS-1:0] pick_onehot,
-    input logic [    NUM_WARPS-1:0] active_members,
-    input logic [    NUM_WARPS-1:0] reconv_warp_live,
-    input logic [    NUM_WARPS-1:0] scoreboard_sched_long_wait,
-    input logic [    NUM_WARPS-1:0] reconv_sched_barrier_wait
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic [     NUM_WARPS-1:0]                  eligible_q,
+    input logic [     NUM_WARPS-1:0]                  ibuf_head_valid,
+    input logic [     NUM_WARPS-1:0]                  credit_ok,
+    input logic [     NUM_WARPS-1:0]                  head_exec,
+    input logic [     NUM_WARPS-1:0][EXEC_UNIT_W-1:0] head_unit,
+    input logic [NUM_EXEC_UNITS-1:0][  NUM_WARPS-1:0] unit_allow_q,
+    input logic [ QUEUE_COUNT_W-1:0]                  queue_count_q,
+    input logic [     NUM_WARPS-1:0]                  pick_onehot,
+    input logic [     NUM_WARPS-1:0]                  active_members,
+    input logic [     NUM_WARPS-1:0]                  reconv_warp_live,
+    input logic [     NUM_WARPS-1:0]                  scoreboard_sched_long_wait,
+    input logic [     NUM_WARPS-1:0]                  reconv_sched_barrier_wait
 );
 
   logic   [NUM_WARPS-1:0] ready;
   logic   [NUM_WARPS-1:0] pickable;
   logic   [NUM_WARPS-1:0] waiting_q;
-  int                     waited_q         [NUM_WARPS];
-  int                     pickable_q       [NUM_WARPS];
-  int                     outside_q        [NUM_WARPS];
+  int                     waited_q              [NUM_WARPS];
+  int                     pickable_q            [NUM_WARPS];
+  int                     outside_q             [NUM_WARPS];
   logic                   group_stalled;
   logic                   group_stalled_q;
   logic   [NUM_WARPS-1:0] active_members_q;
@@ -43,8 +46,13 @@ module gzws_scheduler_group_checker
   longint                 longest_wait_cycle;
 
   assign ready = eligible_q & ibuf_head_valid;
-  assign pickable = ready & credit_ok &
-      {NUM_WARPS{int'(queue_count_q) < FORMER_QUEUE_DEPTH}};
+  // a unit reserved for another warp refuses the head as a lack of credits does
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      pickable[warp] = ready[warp] && (!head_exec[warp] || (credit_ok[warp] &&
+          unit_allow_q[head_unit[warp]][warp] && int'(queue_count_q) < FORMER_QUEUE_DEPTH));
+    end
+  end
   assign group_stalled = (active_members & reconv_warp_live & ~scoreboard_sched_long_wait &
       ~reconv_sched_barrier_wait) == '0;
 
@@ -76,15 +84,15 @@ module gzws_scheduler_group_checker
     end else begin
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
         if (pick_onehot[warp] || !ready[warp]) begin
-          waiting_q[warp] <= 1'b0;
-          waited_q[warp] <= 0;
+          waiting_q[warp]  <= 1'b0;
+          waited_q[warp]   <= 0;
           pickable_q[warp] <= 0;
-          outside_q[warp] <= 0;
+          outside_q[warp]  <= 0;
         end else if (waiting_q[warp] || !active_members[warp]) begin
-          waiting_q[warp] <= 1'b1;
-          waited_q[warp] <= waited_q[warp] + 1;
+          waiting_q[warp]  <= 1'b1;
+          waited_q[warp]   <= waited_q[warp] + 1;
           pickable_q[warp] <= pickable_q[warp] + int'(pickable[warp]);
-          outside_q[warp] <= outside_q[warp] + int'(!active_members[warp]);
+          outside_q[warp]  <= outside_q[warp] + int'(!active_members[warp]);
         end
       end
       group_stalled_q <= group_stalled;
@@ -123,13 +131,20 @@ module gzws_scheduler_group_checker
       $display(
           "fetch groups of %0d: %0d moves, %0d of them off a group stalled on long-latency results or a barrier, %0d cycles stalled with a live warp outside",
           GROUP_SIZE, moves, stalled_moves, stalled_cycles);
-      $display("fetch groups of %0d: %0d cycles without a pick while a warp had credits and queue space",
-               GROUP_SIZE, idle_with_pickable);
+      $display(
+          "fetch groups of %0d: %0d cycles without a pick while a warp had credits, its unit and queue space",
+          GROUP_SIZE, idle_with_pickable);
       if (outside_waits > 0)
         $display(
-            "FIGURE group_wait=%0d limit=%0d (warp %0d picked at clock %0d, longest of %0d waits from ready outside the active group to pick: %0d cycles outside, %0d with credits and queue space)",
-            longest_wait, GROUP_WAIT_LIMIT, longest_wait_warp, longest_wait_cycle, outside_waits,
-            longest_wait_outside, longest_wait_pickable);
+            "FIGURE group_wait=%0d limit=%0d (warp %0d picked at clock %0d, longest of %0d waits from ready outside the active group to pick: %0d cycles outside, %0d with credits, its unit and queue space)",
+            longest_wait,
+            GROUP_WAIT_LIMIT,
+            longest_wait_warp,
+            longest_wait_cycle,
+            outside_waits,
+            longest_wait_outside,
+            longest_wait_pickable
+        );
     end
   end
 

@@ -1,21 +1,21 @@
 module gzws_top_load_checker
   import gzws_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic       [NUM_EXEC_UNITS-1:0]           writeback_valid,
-    input logic       [NUM_EXEC_UNITS-1:0]           writeback_ready,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic       [NUM_EXEC_UNITS-1:0] writeback_valid,
+    input logic       [NUM_EXEC_UNITS-1:0] writeback_ready,
     // only the write flags are counted
     /* verilator lint_off UNUSEDSIGNAL */
-    input writeback_t [NUM_EXEC_UNITS-1:0]           writeback_record
+    input writeback_t [NUM_EXEC_UNITS-1:0] writeback_record
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic    writing;
-  longint  cycle;
-  longint  first_write;
-  longint  last_write;
-  longint  write_cycles;
+  logic   writing;
+  longint cycle;
+  longint first_write;
+  longint last_write;
+  longint write_cycles;
 
   always_comb begin
     writing = 1'b0;
@@ -36,7 +36,7 @@ module gzws_top_load_checker
     cycle <= cycle + 1;
     if (rst_n && writing) begin
       if (first_write < 0) first_write <= cycle;
-      last_write <= cycle;
+      last_write   <= cycle;
       write_cycles <= write_cycles + 1;
     end
   end
