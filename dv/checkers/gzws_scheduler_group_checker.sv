@@ -36,6 +36,9 @@ module gzws_scheduler_group_checker
   longint                 moves;
   longint                 stalled_moves;
   longint                 idle_with_pickable;
+  longint                 idle_no_ready;
+  longint                 idle_queue_full;
+  longint                 idle_refused;
   longint                 outside_waits;
   int                     longest_wait;
   int                     longest_wait_warp;
@@ -61,6 +64,9 @@ module gzws_scheduler_group_checker
     moves = 0;
     stalled_moves = 0;
     idle_with_pickable = 0;
+    idle_no_ready = 0;
+    idle_queue_full = 0;
+    idle_refused = 0;
     outside_waits = 0;
     longest_wait = 0;
     longest_wait_warp = -1;
@@ -110,6 +116,13 @@ module gzws_scheduler_group_checker
         if (group_stalled_q) stalled_moves++;
       end
       if (pick_onehot == '0 && pickable != '0) idle_with_pickable++;
+
+      // why the slot was idle while a warp was live
+      if (pick_onehot == '0 && reconv_warp_live != '0 && pickable == '0) begin
+        if (ready == '0) idle_no_ready++;
+        else if (int'(queue_count_q) >= FORMER_QUEUE_DEPTH) idle_queue_full++;
+        else idle_refused++;
+      end
       if (group_stalled && (reconv_warp_live & ~active_members) != '0) stalled_cycles++;
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
         if (pick_onehot[warp] && waiting_q[warp]) begin
@@ -134,6 +147,10 @@ module gzws_scheduler_group_checker
       $display(
           "fetch groups of %0d: %0d cycles without a pick while a warp had credits, its unit and queue space",
           GROUP_SIZE, idle_with_pickable);
+      $display(
+          "scheduler: %0d picks, %0d cycles without a pick while a warp was live: %0d with no ready warp, %0d with the former queue full, %0d short of credits or unit",
+          picks, idle_no_ready + idle_queue_full + idle_refused, idle_no_ready, idle_queue_full,
+          idle_refused);
       if (outside_waits > 0)
         $display(
             "FIGURE group_wait=%0d limit=%0d (warp %0d picked at clock %0d, longest of %0d waits from ready outside the active group to pick: %0d cycles outside, %0d with credits, its unit and queue space)",
