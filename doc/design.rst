@@ -139,8 +139,8 @@ there is one queue per lane and bank and an entry holds one word.
    * - take
      - a record is taken from its skid when its port has a free retirement
        entry and, for a write, every slot queue it needs has a free entry by
-       the registered counts; records of different units that need a common
-       queue are taken one per cycle in a rotating unit order
+       the registered counts. Records of different units that need a common
+       queue are taken one per cycle in a rotating unit order.
    * - write
      - each bank writes the head of its own queue unless an urgent read or an
        overdue launch write holds the bank, so a held write never delays
