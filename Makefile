@@ -13,30 +13,28 @@ WAIVERS := rtl/gzws_lint.vlt
 RTL_FILES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
 DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2>/dev/null)
 
-# tests.list holds a name per line, then optional seed (default 1) and build (default r).
-# A name listed more than once is told apart by its seed, and by its build when that is not r.
-UNIT_TESTS := $(sort scoreboard reconv operand \
-	$(notdir $(patsubst %/,%,$(wildcard dv/units/*/))))
-TOP_ENTRIES := $(shell awk '/^[[:space:]]*(\#|$$)/ { next } \
-	NR == FNR { count[$$1]++; next } \
-	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3); \
-	  key = $$1; \
-	  if (count[$$1] > 1) key = key "-" seed (build == "r" ? "" : "-" build); \
-	  print key ":" $$1 ":" seed ":" build }' \
-	dv/tests/tests.list dv/tests/tests.list 2>/dev/null)
-# kernels.list holds a kernel name per line, then an optional seed and build
-KERNEL_ENTRIES := $(shell awk '/^[[:space:]]*(\#|$$)/ { next } \
-	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3); \
-	  key = $$1 (build == "r" ? "" : "-" build); \
-	  print key ":kernel/" $$1 ":" seed ":" build }' \
-	dv/tests/kernels.list 2>/dev/null)
-TOP_ENTRIES += $(KERNEL_ENTRIES)
+# tests.list and kernels.list hold a name per line, then an optional seed (default 1) and
+# build (default r). The key of an entry is its name, followed by -SEED when the name is
+# listed more than once on one build, and by -c on build C.
+list_entries = awk '/^[[:space:]]*(\#|$$)/ { next } \
+	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3) } \
+	NR == FNR { count[$$1 " " build]++; next } \
+	{ key = $$1 (count[$$1 " " build] > 1 ? "-" seed : "") (build == "r" ? "" : "-" build); \
+	  print key ":$(2)" $$1 ":" seed ":" build }' $(1) $(1) 2>/dev/null
+TOP_ENTRIES := $(shell $(call list_entries,dv/tests/tests.list,)) \
+	$(shell $(call list_entries,dv/tests/kernels.list,kernel/))
 entry_field = $(word $(2),$(subst :, ,$(1)))
 TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
+
+# unit testbenches run on build R, and those named in UNIT_NAMES_C also on build C as NAME_c
+UNIT_NAMES := $(sort scoreboard reconv operand $(notdir $(patsubst %/,%,$(wildcard dv/units/*/))))
+UNIT_NAMES_C := operand
+UNIT_TESTS := $(UNIT_NAMES) $(addsuffix _c,$(UNIT_NAMES_C))
+
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab test test-results coverage coverage-results formal synth pnr mutants mutants-ci clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr mutants clean FORCE
 
 all: lint test elab
 
@@ -59,35 +57,41 @@ lint:
 # check here when it is a wire, and by Verilator's UNDRIVEN warning in lint when it
 # is a variable, because read_slang ties such bits to a constant x that check
 # cannot tell from the x of an automatic loop variable.
-elab:
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p build/elab
-	@set -e; for build in $(BUILDS); do \
-	  echo "yosys elaboration, build $$build"; \
-	  $(YOSYS) -q -l build/elab/$$build.log -p " \
-	    read_slang -f $(call FILE_LIST,$$build) --top gzws_top; \
+	@echo "yosys elaboration, build $*"
+	@$(YOSYS) -q -l build/elab/$*.log -p " \
+	    read_slang -f $(call FILE_LIST,$*) --top gzws_top; \
 	    hierarchy -check -top gzws_top; \
 	    proc; \
 	    memory_collect; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert; \
 	    select -assert-any t:\$$mem_v2" \
-	  || { echo "elab failed for build $$build, see build/elab/$$build.log"; exit 1; }; \
-	done
+	  || { echo "elab failed for build $*, see build/elab/$*.log"; exit 1; }
 
-# testbench binaries, one per unit and one per shipped build
-build/sim/unit-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
-	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $* $(BUILD)
+# Testbench binaries, one per unit testbench and build and one per shipped build. They
+# carry line and user coverage, so every test run also leaves its coverage data.
+$(foreach unit,$(UNIT_NAMES),$(eval \
+  build/sim/unit-$(unit)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
+	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) r))
+
+$(foreach unit,$(UNIT_NAMES_C),$(eval \
+  build/sim/unit-$(unit)_c/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
+	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) c))
 
 build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
 
+# A result is only remade when its binary changes, so coverage reuses the runs of test.
 $(foreach unit,$(UNIT_TESTS),$(eval \
-  build/test/$(unit).result: build/sim/unit-$(unit)/built FORCE ; \
+  build/test/$(unit).result: build/sim/unit-$(unit)/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(unit) $(unit) build/sim/unit-$(unit) 1))
 
 $(foreach entry,$(TOP_ENTRIES),$(eval \
-  build/test/$(call entry_field,$(entry),1).result: \
-    build/sim/top-$(call entry_field,$(entry),4)/built FORCE ; \
+  build/test/$(call entry_field,$(entry),1).result: build/sim/top-$(call entry_field,$(entry),4)/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call entry_field,$(entry),1) \
 	  $(call entry_field,$(entry),2) build/sim/top-$(call entry_field,$(entry),4) \
 	  $(call entry_field,$(entry),3)))
@@ -105,48 +109,31 @@ test:
 
 test-results: $(RESULTS)
 
-# line and branch coverage of build R, built and run apart under build/coverage
-COVERAGE_ENTRIES := $(foreach entry,$(TOP_ENTRIES),$(if $(filter r,$(call entry_field,$(entry),4)),$(entry)))
-COVERAGE_TESTS := $(UNIT_TESTS) $(foreach entry,$(COVERAGE_ENTRIES),$(call entry_field,$(entry),1))
+# line, branch and cover-point coverage of both builds, merged from the data of every test
+coverage: test-results
+	@scripts/coverage_report.sh $(TESTS)
 
-build/coverage/sim/unit-%/built: $(RTL_FILES) $(DV_FILES)
-	@SIM_COVERAGE=1 SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $* r
-
-build/coverage/sim/top-r/built: $(RTL_FILES) $(DV_FILES)
-	@SIM_COVERAGE=1 SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top r
-
-$(foreach unit,$(UNIT_TESTS),$(eval \
-  build/coverage/test/$(unit).result: build/coverage/sim/unit-$(unit)/built FORCE ; \
-	@SIM_COVERAGE=1 TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(unit) $(unit) \
-	  build/coverage/sim/unit-$(unit) 1))
-
-$(foreach entry,$(COVERAGE_ENTRIES),$(eval \
-  build/coverage/test/$(call entry_field,$(entry),1).result: build/coverage/sim/top-r/built FORCE ; \
-	@SIM_COVERAGE=1 TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call entry_field,$(entry),1) \
-	  $(call entry_field,$(entry),2) build/coverage/sim/top-r $(call entry_field,$(entry),3)))
-
-coverage:
-	@rm -rf build/coverage/test build/coverage/data build/coverage/report
-	@$(MAKE) --no-print-directory coverage-results
-	@scripts/coverage_report.sh $(COVERAGE_TESTS)
-
-coverage-results: $(addprefix build/coverage/test/,$(addsuffix .result,$(COVERAGE_TESTS)))
-
-# every task of every .sby file must pass, so a failed, undecided or broken task fails the target
+# Every task of every .sby file must pass, so a failed, undecided or broken task fails the
+# target. The files run in parallel under make -j and are reported in name order.
 FORMAL_RUNS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_RUNS)))
 
-formal:
+formal: $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
 	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
-	@mkdir -p build/formal
-	@set -e; for file in $(FORMAL_RUNS); do \
-	  name=$$(basename $$file .sby); \
+	@status=0; for name in $(FORMAL_NAMES); do \
 	  echo "sby $$name"; \
-	  if ! sby -f --prefix build/formal/$$name $$file > build/formal/$$name.log 2>&1 || \
-	      grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$$name.log; then \
-	    echo "formal failed for $$name, see build/formal/$$name.log"; exit 1; \
+	  if [ "$$(cat build/formal/$$name.result)" = pass ]; then \
+	    grep -E 'summary|DONE' build/formal/$$name.log | sed 's/^.*\] /  /'; \
+	  else \
+	    echo "formal failed for $$name, see build/formal/$$name.log"; status=1; \
 	  fi; \
-	  grep -E 'summary|DONE' build/formal/$$name.log | sed 's/^.*\] /  /'; \
-	done
+	done; exit $$status
+
+build/formal/%.result: dv/formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@if sby -f --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
+	    ! grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$*.log; then \
+	  echo pass > $@; else echo fail > $@; fi
 
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -161,12 +148,9 @@ synth:
 pnr:
 	$(FLOW_MAKE) finish
 
-# mutants, each applied to its own copy of the tree
+# mutants, each applied to its own copy of the tree and run in parallel
 mutants:
 	@scripts/mutants_run.sh
-
-mutants-ci:
-	@scripts/mutants_run.sh --ci
 
 clean:
 	rm -rf build

@@ -6,9 +6,8 @@ set -uo pipefail
 target=90
 known_list=dv/tests/known_failing.list
 exclusions=dv/coverage/exclusions
-data_dir=build/coverage/data
-report=build/coverage/report
-file_list=rtl/gzws_r.f
+test_dir=build/test
+report=build/coverage
 
 fail() {
   echo "coverage failed: $1"
@@ -22,19 +21,19 @@ mkdir -p "$report/files"
 data=()
 failed=0
 for name in "$@"; do
-  result=$(cat "build/coverage/test/$name.result" 2>/dev/null || echo not-run)
+  result=$(cat "$test_dir/$name.result" 2>/dev/null || echo not-run)
   if [ "$result" != pass ]; then
     if [ -f "$known_list" ] && awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' "$known_list"; then
       echo "$name: $result, listed in $known_list"
     else
-      echo "$name: $result, see build/coverage/test/$name.log"
+      echo "$name: $result, see $test_dir/$name.log"
       failed=$((failed + 1))
     fi
   fi
-  if [ -s "$data_dir/$name.dat" ]; then
-    data+=("$data_dir/$name.dat")
+  if [ -s "$test_dir/$name.dat" ]; then
+    data+=("$test_dir/$name.dat")
   elif [ "$result" = pass ]; then
-    echo "$name: passed but wrote no $data_dir/$name.dat"
+    echo "$name: passed but wrote no $test_dir/$name.dat"
     failed=$((failed + 1))
   fi
 done
@@ -95,6 +94,7 @@ awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
           (waiver_arm[waiver] == "" || waiver_arm[waiver] == arm)) {
         if (!((waiver, point) in excluded)) waiver_hits[waiver]++
         excluded[waiver, point] = 1
+        if ($NF > 0) waiver_run[waiver] = 1
         next
       }
     }
@@ -105,6 +105,9 @@ awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
       printf "%4d  %s\n", waiver_hits[waiver], waiver_text[waiver] > excluded_out
       if (waiver_hits[waiver] == 0) {
         print "exclusion matches no point: " waiver_text[waiver] > "/dev/stderr"
+        bad = 1
+      } else if (waiver_run[waiver]) {
+        print "exclusion covers points that the tests reach: " waiver_text[waiver] > "/dev/stderr"
         bad = 1
       }
     }
@@ -140,8 +143,8 @@ cover_points_of() {
 
 cover_points_of "$report/merged.dat" > "$report/cover_points.txt"
 for name in "$@"; do
-  [ -s "$data_dir/$name.dat" ] || continue
-  cover_points_of "$data_dir/$name.dat" | awk -v run="$name" '$2 > 0 { print $1, run }'
+  [ -s "$test_dir/$name.dat" ] || continue
+  cover_points_of "$test_dir/$name.dat" | awk -v run="$name" '$2 > 0 { print $1, run }'
 done > "$report/cover_runs.txt"
 
 # hit and total of a type from verilator_coverage --report summary
@@ -183,7 +186,7 @@ while read -r source; do
   printf '%-26s %7s %10s %7s %10s  %s\n' "$name" \
     "$(percent "$line_hit" "$line_total")" "($line_hit/$line_total)" \
     "$(percent "$branch_hit" "$branch_total")" "($branch_hit/$branch_total)" "$uncovered"
-done < <(grep '^rtl/.*\.sv$' "$file_list")
+done < <(grep -h '^rtl/.*\.sv$' rtl/gzws_r.f rtl/gzws_c.f | sort -u)
 
 lines=$(summary_of "$report/rtl.dat" line) || fail "no line summary"
 branches=$(summary_of "$report/rtl.dat" branch) || fail "no branch summary"

@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# usage: mutants_draw.sh [COUNT]
+# usage: mutants_draw.sh [SIZE]
 set -euo pipefail
 
-count=${1:-30}
+size=${1:-30}
 table=dv/mutants/mutants.tsv
-top_test=${TOP_TEST:-$(awk '/^[[:space:]]*(#|$)/ { next }
-  NR == FNR { count[$1]++; next }
-  { key = $1; if (count[$1] > 1) key = key "-" ($2 == "" ? 1 : $2) ($3 == "" || $3 == "r" ? "" : "-" $3); print key; exit }' \
-  dv/tests/tests.list dv/tests/tests.list 2> /dev/null || true)}
+fallback_test=random_mixed
+compgen -G 'build/test/*.dat' > /dev/null || {
+  echo "no coverage data in build/test, run make test first" >&2
+  exit 1
+}
 
 # fault operators, tried in this order
 read -r -d '' operators <<'AWK' || true
@@ -45,6 +46,13 @@ function mutate(text, op) {
   if (op == 18) return add_to_index(text)
   return ""
 }
+function kind_of(text,    target) {
+  if (text ~ /^(end +)?(else +)?if *\(/ || text ~ /^(unique +|priority +)?case[zx]? *\(/) return "control"
+  target = text
+  sub(/^assign +/, "", target)
+  if (match(target, / (<=|=) /) && substr(target, 1, RSTART) ~ /(state|valid|enable|ready|busy|pending|stall|flush)/) return "control"
+  return "data"
+}
 function trim(text) {
   sub(/^[ \t]+/, "", text)
   sub(/[ \t\r]+$/, "", text)
@@ -52,26 +60,37 @@ function trim(text) {
 }
 AWK
 
-# unit testbenches cover their own unit and the units below it
+# The test of a line is the one that runs its innermost statement block most often in
+# the coverage data of the last make test, and the unit testbench when it runs the line
+# at all. A line outside procedural code goes to the unit testbench or the fallback test.
 test_for() {
-  local unit
-  unit=$(basename "$1" .sv)
+  local file=$1 line=$2 unit
+  unit=$(basename "$file" .sv)
   unit=${unit#gzws_}
   case $unit in
     collector | bank_arbiter | regfile) unit=operand ;;
-    csr)
-      echo csr_basic
-      return
-      ;;
+    reconv_stack | reconv_barrier) unit=reconv ;;
   esac
-  if [ -d "dv/units/$unit" ]; then
-    echo "$unit"
-  elif [ -n "$top_test" ]; then
-    echo "$top_test"
-  else
-    echo "no top-level test listed in dv/tests/tests.list" >&2
-    exit 1
-  fi
+  [ -d "dv/units/$unit" ] || unit=
+  awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-$fallback_test}" '
+    FNR == 1 { test = FILENAME; sub(/.*\//, "", test); sub(/\.dat$/, "", test) }
+    index($0, "\001f\002" file "\001") && match($0, /\001S\002[0-9]+(-[0-9]+)?/) {
+      split(substr($0, RSTART + 3, RLENGTH - 3), range, "-")
+      first = range[1] + 0
+      last = (range[2] == "" ? first : range[2]) + 0
+      if (line < first || line > last || first < start[test]) next
+      if (first > start[test]) { start[test] = first; runs[test] = 0 }
+      if ($NF + 0 > runs[test]) runs[test] = $NF + 0
+      if (first > innermost) innermost = first
+    }
+    END {
+      for (test in runs) {
+        if (start[test] != innermost || runs[test] == 0) continue
+        if (test == unit) { best = unit; break }
+        if (runs[test] > most || runs[test] == most && test < best) { best = test; most = runs[test] }
+      }
+      print (best == "" ? fallback : best)
+    }' build/test/*.dat
 }
 
 seeded_random() {
@@ -80,9 +99,40 @@ seeded_random() {
 
 mkdir -p "$(dirname "$table")"
 [ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
-rows=$(($(wc -l < "$table") - 1))
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
+
+# A row whose old text has left its line moves to the one other line of its file that
+# holds the text, and leaves the table when there is none or more than one.
+awk -F '\t' -v OFS='\t' "$operators"'
+  NR == 1 { print; next }
+  {
+    file = $2
+    if (!(file in loaded)) {
+      loaded[file] = 1
+      count = 0
+      while ((getline text < file) > 0) source[file, ++count] = trim(text)
+      close(file)
+      lines[file] = count
+    }
+    if (source[file, $3] == $4) { print; next }
+    found = 0
+    for (n = 1; n <= lines[file]; n++) if (source[file, n] == $4) { found++; at = n }
+    if (found == 1) {
+      print $1 " moved from line " $3 " to " at > "/dev/stderr"
+      $3 = at
+      print
+    } else {
+      print $1 " removed, its line is gone" > "/dev/stderr"
+    }
+  }' "$table" > "$work/table"
+cp "$work/table" "$table"
+rows=$(($(wc -l < "$table") - 1))
+count=$((size - rows))
+if [ "$count" -le 0 ]; then
+  echo "the table holds $rows rows"
+  exit 0
+fi
 
 # candidate lines: file, line, kind, operators that apply, text
 mapfile -t files < <(ls rtl/gzws_*.sv | grep -v -e '/gzws_pkg.sv$' -e '/gzws_top.sv$')
@@ -99,21 +149,39 @@ awk -v taken_file="$work/taken" "$operators"'
     ops = ""
     for (op = 1; op <= 18; op++) if (mutate(text, op) != "") ops = ops (ops == "" ? "" : ",") op
     if (ops == "") next
-    kind = "data"
-    if (text ~ /^(end +)?(else +)?if *\(/ || text ~ /^(unique +|priority +)?case[zx]? *\(/) kind = "control"
-    target = text
-    sub(/^assign +/, "", target)
-    if (match(target, / (<=|=) /) && substr(target, 1, RSTART) ~ /(state|valid|enable|ready|busy|pending|stall|flush)/) kind = "control"
-    print FILENAME "\t" FNR "\t" kind "\t" ops "\t" text
+    print FILENAME "\t" FNR "\t" kind_of(text) "\t" ops "\t" text
   }' "$work/taken" "${files[@]}" > "$work/candidates"
 
-# draw half from control lines and half from the rest
-control_count=$(((count + 1) / 2))
+# Draw so that half the table is control logic, and spread the rows over the files by
+# taking each next line from the file with the fewest rows so far.
+control_now=$(awk -F '\t' "$operators"' NR > 1 && kind_of($4) == "control"' "$table" | wc -l)
+control_count=$(((size + 1) / 2 - control_now))
+[ "$control_count" -lt 0 ] && control_count=0
+[ "$control_count" -gt "$count" ] && control_count=$count
+awk -F '\t' 'NR > 1 { print $2 }' "$table" > "$work/files"
 for kind in control data; do
   want=$control_count
   [ "$kind" = data ] && want=$((count - control_count))
   awk -F '\t' -v kind="$kind" '$3 == kind' "$work/candidates" |
-    shuf --random-source=<(seeded_random "gzws-$kind-$rows") -n "$want" >> "$work/drawn" || true
+    shuf --random-source=<(seeded_random "gzws-$kind-$rows") |
+    awk -F '\t' -v want="$want" -v files="$work/files" '
+      BEGIN { while ((getline file < files) > 0) taken[file]++ }
+      {
+        if (!($1 in queued)) order[++files_seen] = $1
+        queue[$1, ++queued[$1]] = $0
+      }
+      END {
+        for (drawn = 0; drawn < want; drawn++) {
+          pick = ""
+          for (i = 1; i <= files_seen; i++) {
+            file = order[i]
+            if (used[file] < queued[file] && (pick == "" || taken[file] < taken[pick])) pick = file
+          }
+          if (pick == "") break
+          print queue[pick, ++used[pick]]
+          taken[pick]++
+        }
+      }' >> "$work/drawn"
 done
 [ -s "$work/drawn" ] || { echo "no candidate lines left" >&2; exit 1; }
 
@@ -124,7 +192,7 @@ while IFS=$'\t' read -r file line kind ops text; do
   hash=$(printf '%s:%s:%s' "$file" "$line" "$text" | cksum | cut -d' ' -f1)
   op=${choices[$((hash % ${#choices[@]}))]}
   new=$(TEXT="$text" awk "$operators"' BEGIN { print mutate(ENVIRON["TEXT"], '"$op"') }')
-  test_name=$(test_for "$file")
+  test_name=$(test_for "$file" "$line")
   printf 'M%03d\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$text" "$new" "$test_name" >> "$table"
   echo "M$(printf '%03d' "$next_id") $kind $file:$line"
   next_id=$((next_id + 1))

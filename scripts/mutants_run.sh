@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# usage: mutants_run.sh [--ci] [ID...]
+# usage: mutants_run.sh [ID...]
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
-ci_units=dv/mutants/ci_units.list
-jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
+
+# the copies share the object cache of this tree, which make test has filled
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 
 # a copy of FILE with LINE replaced by NEW, keeping its indentation
 mutated_copy() {
@@ -15,20 +17,18 @@ mutated_copy() {
     "$file"
 }
 
-# one mutant, or a baseline when file is empty: copy, apply, build and run its test
+# one mutant: copy, apply, build and run its test
 run_one() {
   local work=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$work/$id outcome result
   mkdir -p "$dir"
   cp -r rtl dv scripts Makefile "$dir"
-  if [ -n "$file" ]; then
-    if [ "$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[ \t]*//' -e 's/[ \t\r]*$//')" != "$old" ]; then
-      echo "line gone" > "$work/$id.outcome"
-      return
-    fi
-    mutated_copy "$dir/$file" "$line" "$new" > "$dir/$file.mutant"
-    mv "$dir/$file.mutant" "$dir/$file"
+  if [ "$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[ \t]*//' -e 's/[ \t\r]*$//')" != "$old" ]; then
+    echo "line gone" > "$work/$id.outcome"
+    return
   fi
+  mutated_copy "$dir/$file" "$line" "$new" > "$dir/$file.mutant"
+  mv "$dir/$file.mutant" "$dir/$file"
   if ! make -C "$dir" --no-print-directory "build/test/$test.result" \
     SIM_JOBS=2 TEST_TIMEOUT="$MUTANT_TIMEOUT" > "$dir/make.log" 2>&1; then
     echo "no such test" > "$work/$id.outcome"
@@ -61,25 +61,12 @@ prove_equivalent() {
     grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
 }
 
-ci=false
-if [ "${1:-}" = --ci ]; then
-  ci=true
-  shift
-fi
 [ -f "$table" ] || { echo "missing $table" >&2; exit 1; }
 
 # rows to run
 work=$(mktemp -d "${TMPDIR:-/tmp}/gzws-mutants.XXXXXX")
 trap 'rm -rf "$work"' EXIT
-if $ci; then
-  units=$(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$ci_units" 2>/dev/null || true)
-  if [ -z "$units" ]; then
-    echo "no unit enabled for mutants"
-    exit 0
-  fi
-  UNITS="$units" awk -F '\t' 'BEGIN { n = split(ENVIRON["UNITS"], list, /[ \t\n]+/); for (i = 1; i <= n; i++) enabled[list[i]] = 1 }
-    NR > 1 { file = $2; sub(/.*\//, "", file); if (file in enabled) print }' "$table" > "$work/rows"
-elif [ $# -gt 0 ]; then
+if [ $# -gt 0 ]; then
   IDS="$*" awk -F '\t' 'BEGIN { n = split(ENVIRON["IDS"], list, / /); for (i = 1; i <= n; i++) wanted[list[i]] = 1 }
     NR > 1 && ($1 in wanted) { print; found[$1] = 1 }
     END { for (id in wanted) if (!(id in found)) { print "no mutant " id " in the table" > "/dev/stderr"; missing = 1 } exit missing }' \
@@ -89,28 +76,32 @@ else
 fi
 if [ ! -s "$work/rows" ]; then
   echo "no mutant rows selected from $table"
-  $ci && exit 1
-  exit 0
+  exit 1
 fi
 
-# each test must pass unmutated, or its mutants prove nothing
-export -f run_one mutated_copy
-run_rows() {
-  awk -F '\t' '{ for (i = 1; i <= 6; i++) printf "%s%c", (i <= NF ? $i : ""), 0 }' "$1" |
-    xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ "$work"
-}
-cut -f6 "$work/rows" | sort -u | awk '{ print "base-" $1 "\t\t\t\t\t" $1 }' > "$work/baselines"
-run_rows "$work/baselines"
+# Each test must pass unmutated, or its mutants prove nothing. The unmutated runs are
+# those of this tree, so after make test they are not run again.
+baselines=()
+while read -r test; do
+  baselines+=("build/test/$test.result")
+done < <(cut -f6 "$work/rows" | sort -u)
+make --no-print-directory -k -j "$jobs" "${baselines[@]}" > "$work/baselines.log" 2>&1 || true
 : > "$work/runnable"
 while IFS=$'\t' read -r id file line old new test; do
-  base=$(cat "$work/base-$test.outcome")
+  base=$(cat "build/test/$test.result" 2> /dev/null || echo "no such test")
   case $base in
-    survived) printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >> "$work/runnable" ;;
-    killed) echo "test fails unmutated" > "$work/$id.outcome" ;;
+    pass) printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >> "$work/runnable" ;;
+    fail) echo "test fails unmutated" > "$work/$id.outcome" ;;
     *) echo "test unmutated: $base" > "$work/$id.outcome" ;;
   esac
 done < "$work/rows"
-[ -s "$work/runnable" ] && run_rows "$work/runnable"
+
+# mutants in parallel, each building with two jobs
+export -f run_one mutated_copy
+if [ -s "$work/runnable" ]; then
+  awk -F '\t' '{ for (i = 1; i <= 6; i++) printf "%s%c", (i <= NF ? $i : ""), 0 }' "$work/runnable" |
+    xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ "$work"
+fi
 
 # report
 if [ "$(awk -F '\t' 'NR > 1 && $1 != ""' "$waived" 2>/dev/null | wc -l)" -gt 2 ]; then
@@ -121,9 +112,9 @@ killed=0
 survived=0
 not_run=0
 unwaived=0
-printf '%-6s %-32s %-16s %s\n' id line test outcome
+printf '%-6s %-32s %-22s %s\n' id line test outcome
 while IFS=$'\t' read -r id file line old new test; do
-  outcome=$(cat "$work/$id.outcome")
+  outcome=$(cat "$work/$id.outcome" 2> /dev/null || echo "no outcome")
   case $outcome in
     killed) killed=$((killed + 1)) ;;
     survived)
@@ -138,7 +129,7 @@ while IFS=$'\t' read -r id file line old new test; do
       ;;
     *) not_run=$((not_run + 1)) ;;
   esac
-  printf '%-6s %-32s %-16s %s\n' "$id" "$(basename "$file"):$line" "$test" "$outcome"
+  printf '%-6s %-32s %-22s %s\n' "$id" "$(basename "$file"):$line" "$test" "$outcome"
 done < "$work/rows"
 echo "logs in build/mutants/"
 echo "$killed killed, $survived survived, $not_run not run"

@@ -1,23 +1,16 @@
 #!/usr/bin/env bash
 # usage: run_test.sh KEY NAME SIM_DIR SEED
-# SIM_COVERAGE=1 logs into build/coverage/test and writes build/coverage/data/KEY.dat
 set -uo pipefail
 
 key=$1
 name=$2
 sim_dir=$3
 seed=$4
-test_dir=build/test
-coverage=()
-if [ "${SIM_COVERAGE:-0}" = 1 ]; then
-  test_dir=build/coverage/test
-  mkdir -p build/coverage/data
-  rm -f "build/coverage/data/$key.dat"
-  coverage=(+verilator+coverage+file+build/coverage/data/"$key".dat)
-fi
-log=$test_dir/$key.log
-result=$test_dir/$key.result
-mkdir -p "$test_dir"
+log=build/test/$key.log
+result=build/test/$key.result
+coverage=build/test/$key.dat
+mkdir -p build/test
+rm -f "$coverage"
 
 # a binary that did not build fails its test
 if [ "$(cat "$sim_dir/built" 2>/dev/null)" != ok ]; then
@@ -37,7 +30,7 @@ else
 fi
 
 timeout "${TEST_TIMEOUT:-900}" "$sim_dir/sim" \
-  +verilator+rand+reset+2 +verilator+seed+"$seed" "${coverage[@]}" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+"$coverage" \
   "${test_args[@]}" +seed="$seed" > "$log" 2>&1 < /dev/null
 status=$?
 

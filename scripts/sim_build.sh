@@ -1,25 +1,19 @@
 #!/usr/bin/env bash
 # usage: sim_build.sh unit NAME BUILD | top BUILD
-# SIM_COVERAGE=1 builds with line and user coverage into build/coverage/sim
 set -uo pipefail
 
 kind=$1
 name=$2
 build=${3:-$2}
 file_list=rtl/gzws_$build.f
-sim_root=build/sim
-coverage=()
-if [ "${SIM_COVERAGE:-0}" = 1 ]; then
-  sim_root=build/coverage/sim
-  coverage=(--coverage-line --coverage-user)
-fi
 if [ "$kind" = unit ]; then
-  out=$sim_root/unit-$name
+  out=build/sim/unit-$name
+  [ "$build" = r ] || out=${out}_$build
   top=tb_gzws_$name
   tb_files=(dv/units/"$name"/*.sv)
   design=(rtl/gzws_pkg.sv -y rtl --libext .sv)
 else
-  out=$sim_root/top-$build
+  out=build/sim/top-$build
   top=tb_gzws_top
   tb_files=(dv/model/*.sv dv/tb/*.sv)
   design=()
@@ -61,12 +55,21 @@ for unit in "${units[@]}"; do
   done
 done
 
+# Compiled objects are cached by ccache when it is installed. The output is kept in one
+# file per module part and without a precompiled header, because a mutant then changes
+# only a few files and the rest are taken from the cache.
+object_cache=
+if command -v ccache > /dev/null; then
+  object_cache=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
 # the generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
 # compiled without optimization, which builds in minutes and still runs the suite quickly
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
-  --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" \
-  -MAKEFLAGS "OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
+  --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
+  -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  --top-module "$top" --Mdir "$out" -o sim --coverage-line --coverage-user \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo ok > "$out/built"
 else

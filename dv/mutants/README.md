@@ -13,9 +13,13 @@ A mutant is a one-line fault in a unit's RTL, applied to a copy of the tree and 
 | line | line number in that file |
 | old | text of the line, without its indentation |
 | new | text that replaces it |
-| test | unit testbench name, or top-level test name from `dv/tests/tests.list` |
+| test | test key, as reported by `make test` |
 
-Rows are drawn once by `scripts/mutants_draw.sh COUNT` from the unit files in `rtl/` (the package and the top level are excluded). Half of the lines come from control logic (`if` and `case` conditions, assignments to state, valid, ready and enable signals) and half from the rest. Lines are shuffled by `shuf` with a fixed random source, so a draw repeats on the same tree. Each line gets one fault from this list, chosen from the line text:
+The test key also selects the build. A top-level key ends in `-c` when the entry runs on build C (`random_mixed-c`), and the unit testbench built on build C is `operand_c`. Every other key runs on build R.
+
+## Drawing rows
+
+`scripts/mutants_draw.sh SIZE` brings the table to SIZE rows (30 by default). It draws from the unit files in `rtl/` (the package and the top level are excluded), and lines are shuffled by `shuf` with a fixed random source, so a draw repeats on the same tree. New rows are drawn so that half of the table is control logic (`if` and `case` conditions, assignments to state, valid, ready and enable signals), and each next line is taken from the file with the fewest rows so far. Each line gets one fault from this list, chosen from the line text:
 
 | Operator | Fault |
 |---|---|
@@ -28,11 +32,13 @@ Rows are drawn once by `scripts/mutants_draw.sh COUNT` from the unit files in `r
 | bitwise | `&` and `\|` swapped |
 | index | `[i]` to `[i + 1]` |
 
-The test is the unit testbench of the file when one exists (the operand testbench covers the collector, bank arbiter and register file), otherwise the first test in `dv/tests/tests.list`. A later draw only adds rows. A row is removed only when its mutant does not build or its line no longer holds the old text, and the table is committed before any run.
+The test of a new row comes from the coverage data of the last `make test`. It is the unit testbench of the file when that testbench runs the line (the operand testbench covers the collector, bank arbiter and register file, the reconvergence testbench the stack and barrier), otherwise the test that runs the innermost statement block around the line most often, on either build. A line outside procedural code, which carries no coverage point, goes to the unit testbench or to `random_mixed`.
+
+Rows are only added by later draws. Before it draws, the script checks every row against its file. When the old text is no longer at its line but stands at exactly one other line of the same file, the row moves to that line. When the text is gone, or stands at more than one line, the row leaves the table. A row also leaves the table when its mutant does not build. The table is committed before any run.
 
 ## Running
 
-`make mutants` runs every row, and `scripts/mutants_run.sh ID...` runs the rows named. Every mutant is built in its own copy of `rtl/`, `dv/`, `scripts/` and the Makefile, and logs go to `build/mutants/`. Before the mutants run, each named test is run on the unmodified copy, and the rows of a test that fails there are reported as not run.
+`make mutants` runs every row, and `scripts/mutants_run.sh ID...` runs the rows named. Each test must first pass on the unmodified tree, and those runs are the results of `make test` when they are current, so they are not repeated. The rows of a test that fails there are reported as not run. Every mutant is then built in its own copy of `rtl/`, `dv/`, `scripts/` and the Makefile, `MUTANT_JOBS` at a time (the processor count by default). The copies share the tree's compiler cache (`build/ccache`), so a mutant compiles only the few generated files that its fault changes. Logs go to `build/mutants/`.
 
 | Outcome | Meaning |
 |---|---|
@@ -42,6 +48,4 @@ The test is the unit testbench of the file when one exists (the operand testbenc
 | time-out | the wall-clock limit (`MUTANT_TIMEOUT`, 600 s) ran out |
 | line gone | the line no longer holds the old text |
 
-The run ends with `N killed, N survived, N not run` and fails when a mutant survives that is not waived, or when a row could not be run. A survivor needs a new test, or a proof with eqy or mcy that the fault is equivalent. At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
-
-`make mutants-ci` runs only the rows whose file is named in `ci_units.list`, one RTL file name per line. A unit is added there once its own tests pass.
+The run ends with `N killed, N survived, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`, run on survivors only). At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
