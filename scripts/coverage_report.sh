@@ -205,8 +205,8 @@ else
   echo "no exclusions"
 fi
 echo "annotated sources in $report/annotated"
-echo "lines count the statement points of procedural code, so continuous assignments carry none"
-echo "branches count the if, else, case and ?: arms"
+echo "lines count the statement blocks of procedural code, so a continuous assignment carries no line point"
+echo "branches count the if, else, case and ?: arms, the ?: of continuous assignments included"
 echo
 
 echo "cover points, with the hit count and the first runs that hit each:"
