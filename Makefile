@@ -59,7 +59,7 @@ lint:
 # cannot tell from the x of an automatic loop variable.
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/elab
 	@echo "yosys elaboration, build $*"
 	@$(YOSYS) -q -l build/elab/$*.log -p " \
