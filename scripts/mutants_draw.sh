@@ -5,10 +5,6 @@ set -euo pipefail
 size=${1:-30}
 table=dv/mutants/mutants.tsv
 fallback_test=random_mixed
-compgen -G 'build/test/*.dat' > /dev/null || {
-  echo "no coverage data in build/test, run make test first" >&2
-  exit 1
-}
 
 # fault operators, tried in this order
 read -r -d '' operators <<'AWK' || true
@@ -132,6 +128,10 @@ count=$((size - rows))
 if [ "$count" -le 0 ]; then
   echo "the table holds $rows rows"
   exit 0
+fi
+if ! ls build/test/*.dat > /dev/null 2>&1; then
+  echo "no coverage data in build/test, run make test first" >&2
+  exit 1
 fi
 
 # candidate lines: file, line, kind, operators that apply, text
