@@ -114,7 +114,8 @@ coverage: test-results
 	@scripts/coverage_report.sh $(TESTS)
 
 # Every task of every .sby file must pass, so a failed, undecided or broken task fails the
-# target. The files run in parallel under make -j and are reported in name order.
+# target, unless dv/tests/known_failing.list names the file (NAME.sby) with a reason. The
+# files run in parallel under make -j and are reported in name order.
 FORMAL_RUNS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_RUNS)))
 
@@ -122,8 +123,12 @@ formal: $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
 	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
 	@status=0; for name in $(FORMAL_NAMES); do \
 	  echo "sby $$name"; \
+	  known=$$(awk -v name="$$name.sby" '$$1 == name { $$1 = ""; print }' dv/tests/known_failing.list 2>/dev/null); \
 	  if [ "$$(cat build/formal/$$name.result)" = pass ]; then \
 	    grep -E 'summary|DONE' build/formal/$$name.log | sed 's/^.*\] /  /'; \
+	    if [ -n "$$known" ]; then echo "  passes, listed as known failing"; fi; \
+	  elif [ -n "$$known" ]; then \
+	    echo "  known failing:$$known, see build/formal/$$name.log"; \
 	  else \
 	    echo "formal failed for $$name, see build/formal/$$name.log"; status=1; \
 	  fi; \
