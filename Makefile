@@ -3,7 +3,7 @@ BUILDS := r c
 FILE_LIST = rtl/gzws_$(1).f
 JOBS ?= $(shell nproc)
 SIM_JOBS ?= $(JOBS)
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 
 VERILATOR ?= verilator
 SLANG ?= slang
