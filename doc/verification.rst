@@ -61,12 +61,20 @@ rising edge.
    * - unit models
      - ALU, MUL, SFU and LSU with random latency, random ``dispatch_ready`` and random
        withholding of ready records; the LSU model has its own memory and performs
-       each access when it takes the sub-warp
+       each access when it takes the sub-warp; with ``duplicate_last_record`` a unit
+       presents a copy of a warp's last record in the cycle after the block takes
+       the original, and the launch driver holds back headers until the copy is
+       taken, so the copy can never meet a new warp in the same slot
    * - APB driver
      - setup and access phases, waits for ``apb_pready``
    * - watchdog
      - fails the test when the launches have not all completed within
        ``max_cycles``
+   * - wait bounds
+     - with ``warp_wait_limit`` set, fails the test when a started warp that
+       still owes sub-warps goes that many cycles without a dispatch; with
+       ``launch_beat_wait_limit`` set, fails it when a register beat waits that
+       many cycles for ``launch_ready``
 
 The checkers in the testbench are:
 
@@ -86,7 +94,26 @@ The checkers in the testbench are:
 * at the end, every memory word the model holds is compared with the LSU
   memory, the error bits, trap record and ``irq`` are read over APB and
   compared, and ``SUBWARPS`` must equal the number of sub-warps the model issues,
-* every ready and valid output is low while ``rst_n`` is low.
+* every ready and valid output is low while ``rst_n`` is low,
+* when last records are repeated, at least one repeated record writes a
+  register, and ``RECORD_IDLE_WARP`` is the only error bit set at the end,
+* with ``min_dispatch_after_stop`` set, at least that many sub-warps are
+  dispatched after their warp's STOP command.
+
+The testbench judges records only as :doc:`interface` states them at the
+ports. It makes no assumption about when the block takes a record or writes
+its lanes, so the write slots of variant C need no change to it. A record
+counts as outstanding from dispatch until the block takes it. ``done`` must
+not come while a record of its warp is still untaken, and a repeated record
+is taken when nothing of its warp is left to be taken, which is the case the
+``RECORD_IDLE_WARP`` rule covers. The end of each kernel run prints the
+longest wait of a warp for a dispatch, the longest register-beat wait and the
+number of sub-warps dispatched after their warp's STOP.
+
+A sub-warp dispatched after its warp's STOP was inside the block (former,
+collector or dispatch register) when the warp's last EXIT issued, because
+STOP follows that EXIT. This is how the testbench shows at the ports that a
+warp exited with sub-warps still in flight.
 
 Slots are assigned by the block. The testbench maps a slot to a launch at the
 START command, in launch order.
@@ -206,6 +233,19 @@ has a bit set only for each source the form names.
    * - ``max_cycles``
      - 200000
      - watchdog limit
+   * - ``warp_wait_limit``
+     - none
+     - cycles a started warp that owes sub-warps may go without a dispatch
+   * - ``launch_beat_wait_limit``
+     - none
+     - cycles a register beat may wait for ``launch_ready``
+   * - ``duplicate_last_record``
+     - 0
+     - 1 repeats the last record of every warp once, and ``RECORD_IDLE_WARP``
+       is then expected
+   * - ``min_dispatch_after_stop``
+     - 0
+     - sub-warps that must be dispatched after their warp's STOP
 
 A figure is the ``SUBWARPS`` register, read over APB at the end, divided by the
 cycles from the first to the last dispatch. It is printed as
@@ -267,8 +307,10 @@ with one clears it and lowers ``irq``.
 
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
 ``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
-per line. A third field ``c`` runs the entry on build C. Tests expected to fail
-are listed with a reason in ``dv/tests/known_failing.list``, which is empty.
+per line. A third field ``c`` runs the entry on build C. Every built-in test and
+every kernel is listed once for build R and once for build C, with the same
+seed. Tests expected to fail are listed with a reason in
+``dv/tests/known_failing.list``.
 
 Kernels
 ~~~~~~~
@@ -294,7 +336,8 @@ Kernels
    * - ``base_reconverge``
      - reconvergence to the base entry, then a PC equal to the old rpc (DR15)
    * - ``exit_in_flight``, ``relaunch``
-     - exit with sub-warps still in flight, and relaunch into a slot after an
+     - exit with sub-warps still in flight (at least one sub-warp must be
+       dispatched after its warp's STOP), and relaunch into a slot after an
        exit and after a trap with an instruction still in the fetch model (DR8)
    * - ``store_load_conflict``
      - a store and a later load of one address with the store's reads delayed
@@ -304,9 +347,42 @@ Kernels
    * - ``launch_interleave``, ``barrier_half_exited``
      - interleaved workgroup headers (DR9, DR16), and a barrier after half the
        workgroup has exited, with stores read by other warps after it (DR5)
-   * - ``credit_exhaust``, ``sfu_starvation``
-     - ALU credits exhausted with dispatch stalled (DR1), and a full warp among
-       one-row warps on a slow SFU (DR18)
+   * - ``credit_exhaust``
+     - ALU credits exhausted with dispatch stalled (DR1)
+   * - ``sfu_starvation``
+     - a full warp (*k* = 4) among fifteen one-row warps on an SFU that takes
+       a sub-warp every three cycles and answers after 120, so about 40
+       sub-warps would be in flight against 32 credits; credits return one at
+       a time and the one-row warps take each of them, and ``warp_wait_limit``
+       (1000 cycles) fails the run if the full warp is never served (DR18)
+   * - ``single_thread``
+     - sub-warps with one active thread, from one-thread launches and from
+       full warps narrowed to thread 37, on every unit
+   * - ``read_meets_write``
+     - three-source reads with no dependence on the banks that other warps
+       write back into on three units in every cycle they can
+   * - ``same_cycle_writes``
+     - threads 0, 1 and 16 write ``r8`` in two sub-warps 32 times, from the
+       ALU at latency 1 to 3 and from the MUL at 20 to 40, among full warps
+       that keep the writeback ports busy, each write followed by readers of
+       ``r8`` (DR20)
+   * - ``raw_held_lane``
+     - read-after-write chains on a packed sub-warp whose lanes sit in four
+       banks, while other warps keep three-source reads waiting until they are
+       urgent
+   * - ``lane_banks``
+     - packed sub-warps (row equal to lane modulo four, plus two more rows in
+       every even lane) whose lanes read one register from different banks,
+       among full warps writing into those banks
+   * - ``duplicate_last_record``
+     - the last record of each of 24 warps is presented twice, the copy in
+       the cycle after the original is taken, with relaunches into the freed
+       slots; ``RECORD_IDLE_WARP`` is expected and every result must hold
+       (DR22)
+   * - ``relaunch_traffic``
+     - 28 launches of twelve initial registers each into 16 slots while the
+       running warps write back from the ALU, MUL and SFU in every cycle they
+       can; a register beat may wait at most 64 cycles (DR24)
    * - ``random_dense``, ``random_mixed``, ``random_slow_units``, ``random_reset``
      - random code on fixed seeds, dense bank traffic, slow units, reset
    * - ``perf_issue_full``, ``perf_issue_row``, ``perf_slot_use``
@@ -432,11 +508,8 @@ list of the points that were missed. Coverage is collected on build R only.
 
 The completed-warp count of ``c_barrier_counts_exited`` and the owed branch
 records of ``c_nodest_record_in_branch`` are kept by the checkers themselves,
-not read from the design. ``sfu_starvation`` never runs short of unit credits,
-so it hits neither ``c_credit_refused`` nor the reservation points, which are
-reached by ``credit_exhaust`` and the performance kernels instead. The build C
-entries of the test list are not part of the coverage run, and the
-single-lane case of variant C is not counted.
+not read from the design. The build C entries of the test list are not part
+of the coverage run, and the single-lane case of variant C is not counted.
 
 Build and run
 -------------

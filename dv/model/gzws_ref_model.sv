@@ -173,6 +173,7 @@ package gzws_ref_model;
     trap_cause_e trap_cause;
     pc_t trap_pc;
     int steps;
+    int deepest;
   endclass
 
   class gzws_ref_model;
@@ -315,6 +316,7 @@ package gzws_ref_model;
         return;
       end
       warp.stack = next_stack;
+      if (warp.stack.size() > warp.deepest) warp.deepest = warp.stack.size();
       if (push_not_taken || !push_taken) advance(warp, instr.pc + 1, 1'b0);
       else advance(warp, instr.target, 1'b1);
     endfunction
@@ -444,6 +446,7 @@ package gzws_ref_model;
         warp.exited = '0;
         warp.position = launches[index].pc;
         warp.steps = 0;
+        warp.deepest = 1;
         mask = '0;
         for (int thread = 0; thread < WARP_WIDTH; thread++)
         mask[thread] = thread < launches[index].thread_count;

@@ -728,6 +728,8 @@ package gzws_tb_pkg;
     data_t memory[int unsigned];
     bit memory_written[int unsigned];
     int taken_records;
+    bit taken_now;
+    pending_record_t taken_last;
 
     function new(int unit_index, gzws_tb_random source);
       unit = unit_index;
@@ -752,6 +754,7 @@ package gzws_tb_pkg;
       memory_written.delete();
       hold = 1'b0;
       taken_records = 0;
+      taken_now = 1'b0;
     endfunction
 
     function void inject_record(writeback_t record);
@@ -761,7 +764,9 @@ package gzws_tb_pkg;
     function void drive(longint cycle);
       dispatch_ready = !hold && !random.percent(dispatch_stall) &&
           (cycle - last_accept >= longint'(interval));
-      if (!presenting && pending.size() > 0 && !random.percent(writeback_stall)) begin
+      if (!presenting && pending.size() > 0 && (pending[0].injected || !random.percent(
+              writeback_stall
+          ))) begin
         int candidates[$];
         foreach (pending[index]) if (pending[index].ready <= cycle) candidates.push_back(index);
         if (candidates.size() > 0) begin
@@ -815,9 +820,11 @@ package gzws_tb_pkg;
     endfunction
 
     function void observe(longint cycle, logic valid, dispatch_t subwarp, logic record_ready);
+      taken_now = presenting && record_ready;
       if (presenting && record_ready) begin
         presenting = 1'b0;
         taken_records++;
+        taken_last = current;
         if (!current.injected) begin
           outstanding--;
           outstanding_warp[current.record.tag.warp]--;
@@ -850,6 +857,7 @@ package gzws_tb_pkg;
     launch_item_t current;
     bit valid;
     bit no_gap;
+    bit hold_headers;
     int gap_percent;
     int busy[NUM_WARPS];
     int headers_taken;
@@ -865,6 +873,7 @@ package gzws_tb_pkg;
       items.delete();
       valid = 1'b0;
       no_gap = 1'b0;
+      hold_headers = 1'b0;
       headers_taken = 0;
       foreach (busy[index]) busy[index] = 0;
     endfunction
@@ -944,6 +953,7 @@ package gzws_tb_pkg;
 
     function void drive(longint cycle);
       if (valid || items.size() == 0) return;
+      if (hold_headers && items[0].beat.header) return;
       if (!no_gap && random.percent(gap_percent)) return;
       if (items[0].beat.header && items[0].first_of_group && !items[0].intruder &&
           busy[items[0].beat.header_fields.workgroup] > 0)
@@ -986,6 +996,11 @@ package gzws_tb_pkg;
     longint first_dispatch;
     longint last_dispatch;
     int search_window;
+    longint last_progress[$];
+    bit stopped[$];
+    bit wait_reported[$];
+    int dispatched_after_stop;
+    longint longest_wait;
 
     function new(gzws_ref_model reference_model);
       model = reference_model;
@@ -1006,9 +1021,17 @@ package gzws_tb_pkg;
       lsu_order.delete();
       redirect_pointer.delete();
       done_seen.delete();
+      last_progress.delete();
+      stopped.delete();
+      wait_reported.delete();
+      dispatched_after_stop = 0;
+      longest_wait = 0;
       foreach (model.warps[index]) begin
         int order[$];
         launch_slot.push_back(-1);
+        last_progress.push_back(0);
+        stopped.push_back(1'b0);
+        wait_reported.push_back(1'b0);
         exec_pointer.push_back(0);
         lsu_pointer.push_back(0);
         redirect_pointer.push_back(0);
@@ -1044,6 +1067,7 @@ package gzws_tb_pkg;
           launch_index = next_start++;
           slot_launch[slot] = launch_index;
           launch_slot[launch_index] = slot;
+          last_progress[launch_index] = gzws_tb_log::cycle;
           if (ctrl.pc != model.launches[launch_index].pc)
             gzws_tb_log::error($sformatf(
                                "START of launch %0d at pc %0d, expected %0d",
@@ -1068,8 +1092,31 @@ package gzws_tb_pkg;
                 "REDIRECT of launch %0d to pc %0d is not in its trace", launch_index, ctrl.pc));
           else redirect_pointer[launch_index] = pointer + 1;
         end
+        FETCH_STOP: if (launch_index >= 0) stopped[launch_index] = 1'b1;
         default: ;
       endcase
+    endfunction
+
+    // cycles a started warp with sub-warps still to come has gone without a dispatch
+    function void check_waits(longint cycle, int limit);
+      foreach (launch_slot[launch_index]) begin
+        longint waited;
+        if (launch_slot[launch_index] < 0 || done_seen[launch_index] ||
+            exec_pointer[launch_index] >= model.warps[launch_index].exec.size())
+          continue;
+        waited = cycle - last_progress[launch_index];
+        if (waited > longest_wait) longest_wait = waited;
+        if (limit > 0 && waited > longint'(limit) && !wait_reported[launch_index]) begin
+          wait_reported[launch_index] = 1'b1;
+          gzws_tb_log::error($sformatf(
+                             "launch %0d (warp %0d) has waited %0d cycles for a dispatch at pc %0d",
+                             launch_index,
+                             launch_slot[launch_index],
+                             waited,
+                             model.warps[launch_index].exec[exec_pointer[launch_index]].instr.pc
+                             ));
+        end
+      end
     endfunction
 
     function string lanes_text(lanes_t lane_valid, lane_rows_t lane_row);
@@ -1102,6 +1149,8 @@ package gzws_tb_pkg;
         return;
       end
       warp = model.warps[launch_index];
+      last_progress[launch_index] = cycle;
+      if (stopped[launch_index]) dispatched_after_stop++;
 
       // oldest outstanding occurrence of this pc, exact match first
       occurrence = null;
@@ -1265,6 +1314,12 @@ package gzws_tb_pkg;
 
     function bit finished();
       return done_count == model.warps.size();
+    endfunction
+
+    function bit all_dispatched(int slot);
+      int launch_index;
+      launch_index = slot_launch[slot];
+      return launch_index >= 0 && exec_pointer[launch_index] == model.warps[launch_index].exec.size();
     endfunction
   endclass
 

@@ -101,6 +101,17 @@ module tb_gzws_top;
   dispatch_t [NUM_EXEC_UNITS-1:0] dispatch_held;
   int ready_low_cycles;
 
+  // knobs and counts of the port-level bounds and the repeated records
+  int warp_wait_limit;
+  int beat_wait_limit;
+  int beat_wait;
+  int beat_wait_longest;
+  bit duplicate_last;
+  int duplicates;
+  int duplicate_writes;
+  bit duplicated[int];
+  int duplicate_slot[NUM_EXEC_UNITS];
+
   // reset falls after time zero, so the asynchronous reset sees an edge from random state
   initial begin
     rst_n = 1'b1;
@@ -179,8 +190,45 @@ module tb_gzws_top;
                                 writeback_ready[unit]);
     end
 
+    // one repeat of the last record of each warp, presented right after the original is taken
+    for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+      int slot;
+      int launch_index;
+      if (!unit_models[unit].taken_now) continue;
+      slot = int'(unit_models[unit].taken_last.record.tag.warp);
+      if (unit_models[unit].taken_last.injected) begin
+        if (duplicate_slot[unit] == slot) duplicate_slot[unit] = -1;
+        continue;
+      end
+      launch_index = scoreboard.slot_launch[slot];
+      if (!duplicate_last || launch_index < 0 || duplicated.exists(
+              launch_index
+          ) || !scoreboard.all_dispatched(
+              slot
+          ) || outstanding_of(
+              slot
+          ) != 0)
+        continue;
+      duplicated[launch_index] = 1'b1;
+      duplicate_slot[unit] = slot;
+      unit_models[unit].inject_record(unit_models[unit].taken_last.record);
+      duplicates++;
+      if (unit_models[unit].taken_last.record.write) duplicate_writes++;
+    end
+    launcher.hold_headers = 1'b0;
+    foreach (duplicate_slot[unit]) if (duplicate_slot[unit] >= 0) launcher.hold_headers = 1'b1;
+
     // launch
     if (launch_valid && !launch_ready) ready_low_cycles++;
+    if (launch_valid && !launch_ready && !launch_beat.header) begin
+      beat_wait++;
+      if (beat_wait > beat_wait_longest) beat_wait_longest = beat_wait;
+      if (beat_wait_limit > 0 && beat_wait == beat_wait_limit + 1)
+        gzws_tb_log::error($sformatf(
+                           "a register beat has waited %0d cycles for launch_ready", beat_wait));
+    end else begin
+      beat_wait = 0;
+    end
     launcher.observe(launch_ready);
 
     // completion
@@ -190,7 +238,13 @@ module tb_gzws_top;
     end
 
     // commands and credits, after completion so that a slot can be reused in one cycle
+    if (fetch_ctrl_valid && fetch_ctrl.cmd == FETCH_START)
+      foreach (duplicate_slot[unit])
+      if (duplicate_slot[unit] == int'(fetch_ctrl.warp))
+        gzws_tb_log::error(
+            $sformatf("warp %0d restarted before its repeated record was taken", fetch_ctrl.warp));
     if (fetch_ctrl_valid) scoreboard.on_command(fetch_ctrl);
+    scoreboard.check_waits(cycle, warp_wait_limit);
     fetch.observe(cycle, fetch_ctrl_valid, fetch_ctrl, fetch_credit_valid, fetch_credit_warp);
   endfunction
 
@@ -273,6 +327,8 @@ module tb_gzws_top;
     foreach (unit_models[unit]) unit_models[unit].reset();
     launcher.reset();
     dispatch_waiting = '0;
+    foreach (duplicate_slot[unit]) duplicate_slot[unit] = -1;
+    beat_wait = 0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -291,7 +347,27 @@ module tb_gzws_top;
       unit_models[unit].writeback_stall = kernel.knobs.get_int("writeback_stall", 20);
       unit_models[unit].interval = unit == 2 ? kernel.knobs.get_int("sfu_interval", 1) : 1;
     end
-    watchdog_limit = kernel.max_cycles;
+    watchdog_limit  = kernel.max_cycles;
+    warp_wait_limit = kernel.knobs.get_int("warp_wait_limit", 0);
+    beat_wait_limit = kernel.knobs.get_int("launch_beat_wait_limit", 0);
+    duplicate_last  = kernel.knobs.get_int("duplicate_last_record", 0) != 0;
+  endfunction
+
+  // a kernel written to fill the stack must do so in the model
+  function automatic void check_stack_depth();
+    int deepest;
+    deepest = 0;
+    foreach (kernel.model.warps[index])
+    if (kernel.model.warps[index].deepest > deepest) deepest = kernel.model.warps[index].deepest;
+    gzws_tb_log::note($sformatf("deepest stack in the model %0d entries", deepest));
+    if (deepest < kernel.knobs.get_int("min_stack_depth", 0))
+      gzws_tb_log::error($sformatf(
+                         "the model's deepest stack holds %0d entries, %0d expected",
+                         deepest,
+                         kernel.knobs.get_int(
+                             "min_stack_depth", 0
+                         )
+                         ));
   endfunction
 
   function automatic void load_memory();
@@ -311,6 +387,7 @@ module tb_gzws_top;
     kernel.model.run();
     foreach (kernel.model.errors[index]) gzws_tb_log::error(kernel.model.errors[index]);
     if (kernel.model.errors.size() > 0) return 1'b0;
+    if (kernel.knobs.exists("min_stack_depth")) check_stack_depth();
     scoreboard = new(kernel.model);
     fetch.code = kernel.model.code;
     configure_models();
@@ -512,12 +589,43 @@ module tb_gzws_top;
       intruders = start_kernel();
     end
     wait_kernel();
+    report_bounds();
     if (!scoreboard.finished()) return;
     check_memory();
     if (!check_registers) return;
-    check_status(intruders > 0 ? 32'h1 << ERR_LAUNCH_INTERLEAVED : 32'h0);
+    check_status(
+        (intruders > 0 ? 32'h1 << ERR_LAUNCH_INTERLEAVED : 32'h0) |
+                 (duplicates > 0 ? 32'h1 << ERR_RECORD_IDLE_WARP : 32'h0));
     report_figures();
   endtask
+
+  function automatic void report_bounds();
+    int after_stop_minimum;
+    gzws_tb_log::note($sformatf(
+                      "longest wait for a dispatch %0d cycles, longest register-beat wait %0d cycles",
+                      scoreboard.longest_wait,
+                      beat_wait_longest
+                      ));
+    gzws_tb_log::note(
+        $sformatf(
+        "%0d sub-warps dispatched after their warp's STOP", scoreboard.dispatched_after_stop));
+    after_stop_minimum = kernel.knobs.get_int("min_dispatch_after_stop", 0);
+    if (scoreboard.dispatched_after_stop < after_stop_minimum)
+      gzws_tb_log::error($sformatf(
+                         "%0d sub-warps dispatched after their warp's STOP, at least %0d expected",
+                         scoreboard.dispatched_after_stop,
+                         after_stop_minimum
+                         ));
+    if (duplicate_last) begin
+      gzws_tb_log::note($sformatf(
+                        "%0d last records repeated, %0d of them with a register write",
+                        duplicates,
+                        duplicate_writes
+                        ));
+      if (duplicate_writes == 0)
+        gzws_tb_log::error("no last record with a register write was repeated");
+    end
+  endfunction
 
   // small kernels of the directed tests
   function automatic void kernel_lines(string name, ref string lines[$]);
@@ -1075,6 +1183,9 @@ module tb_gzws_top;
     watchdog_limit = 200000;
     models_on = 1'b0;
     ready_low_cycles = 0;
+    duplicates = 0;
+    duplicate_writes = 0;
+    beat_wait_longest = 0;
     gzws_tb_log::cycle = 0;
     gzws_tb_log::error_count = 0;
     apply_reset(5);

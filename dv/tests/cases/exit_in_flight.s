@@ -10,6 +10,7 @@
 .knob sfu_latency_max 150
 .knob lsu_latency_min 80
 .knob lsu_latency_max 250
+.knob min_dispatch_after_stop 1
 
         shli    r60, r0, 5
         addi    r60, r60, 0x100000

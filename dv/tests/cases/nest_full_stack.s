@@ -3,6 +3,7 @@
 .init r0 gtid
 .init r3 tid
 .knob alu_latency_max 10
+.knob min_stack_depth 16
 
         shli    r60, r0, 6
         addi    r60, r60, 0x100000
