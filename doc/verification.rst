@@ -75,6 +75,15 @@ rising edge.
        still owes sub-warps goes that many cycles without a dispatch; with
        ``launch_beat_wait_limit`` set, fails it when a register beat waits that
        many cycles for ``launch_ready``
+   * - bound probes
+     - ``gzws_collector_latency_checker`` measures every sub-warp from its
+       allocation to the first cycle it is complete and prints the median, the
+       99th percentile and the longest at the end of every test;
+       ``gzws_top_load_checker`` counts the cycles that take a writing record
+       over the span from the first to the last; ``gzws_scheduler_group_checker``
+       counts group moves, moves off a stalled group and cycles without a pick
+       while a warp had credits and queue space, and prints
+       ``FIGURE group_wait=W limit=64``
 
 The checkers in the testbench are:
 
@@ -246,6 +255,11 @@ has a bit set only for each source the form names.
    * - ``min_dispatch_after_stop``
      - 0
      - sub-warps that must be dispatched after their warp's STOP
+   * - ``check_collect_median``, ``check_collect_p99``
+     - none
+     - the collect-latency probe prints ``FIGURE collect_median=X target=N``
+       (likewise ``collect_p99``) with ``MET`` or ``MISSED``, and fails the
+       test when a checked figure is missed
 
 A figure is the ``SUBWARPS`` register, read over APB at the end, divided by the
 cycles from the first to the last dispatch. It is printed as
@@ -387,6 +401,17 @@ Kernels
      - random code on fixed seeds, dense bank traffic, slow units, reset
    * - ``perf_issue_full``, ``perf_issue_row``, ``perf_slot_use``
      - the three performance figures of the specification
+   * - ``perf_issue_scattered``
+     - the issue rate with quarter-full warps, one thread per lane column in
+       a hashed row
+   * - ``perf_collect_latency``
+     - the collect latency on the issue-rate stream with every other
+       instruction destination-less, so writing records are taken on about
+       half of the cycles
+   * - ``perf_group_move``
+     - warps 0 to 3 loop on slow loads read by the next instruction while
+       warps 4 to 15 run the dependency-free stream, so the active fetch group
+       must move
    * - ``sm3_hash``
      - every thread hashes its own message of one to four blocks with SM3, with
        padding, so the block loop diverges
@@ -427,9 +452,37 @@ list of the points that were missed. Coverage is collected on build R only.
      - a read has waited ``READ_WAIT_MAX`` cycles and is marked urgent
      - ``store_load_conflict``, ``operand``
    * - ``c_urgent_read_holds_write``
+     - ``gzws_write_slots_checker``
+     - a write held in a slot waits because an urgent read holds its bank
+     - not measured since the write slots were added
+   * - ``c_record_held_slots_full``
      - ``gzws_writeback_checker``
-     - a record write is refused because an urgent read holds one of its banks
-     - ``store_load_conflict``, ``perf_issue_row``
+     - a record waits on its port because a slot queue it needs is full
+     - not measured yet
+   * - ``c_retire_same_cycle_completions``
+     - ``gzws_writeback_checker``
+     - two records of one port complete in the same cycle and retire one
+       after the other (DR20)
+     - not measured yet (``same_cycle_writes`` is written for it)
+   * - ``c_launch_write_overdue``
+     - ``gzws_write_slots_checker``
+     - a launch register write goes ahead of slot writes after waiting
+       ``LAUNCH_WAIT_LIMIT`` cycles (DR24)
+     - not measured yet (``relaunch_traffic`` is written for it)
+   * - ``c_refill_on_last_return``
+     - ``gzws_collector_checker``
+     - a collector is taken and refilled in the cycle its last words return
+       (DR23)
+     - ``operand``
+   * - ``c_bound_read_beats_write``
+     - ``gzws_operand_checker``
+     - a read that has lost ``READ_WAIT_MAX`` cycles to writes on its bank is
+       granted and the writes wait
+     - ``operand``
+   * - ``c_write_beats_read``
+     - ``gzws_operand_checker``
+     - a read below its wait bound loses its bank to a write in the same cycle
+     - ``operand``
    * - ``c_alloc_on_take``
      - ``gzws_operand_checker``
      - a collector is allocated in the cycle in which dispatch takes it (DR19)
@@ -541,12 +594,11 @@ every size from ``gzws_pkg``, so the same sources run on both builds.
 Planned tests
 ~~~~~~~~~~~~~
 
-* Issue-rate and collect-latency figures on build C with scattered masks (one
-  surviving thread per lane in random rows), which load writeback with records
-  whose lanes need different banks.
-* The parameter sweep: ROWS = 1 (``WARP_WIDTH`` = ``NUM_LANES`` = 32), ROWS = 16,
-  two banks per lane (where the issue rate is bounded at 0.67 and is reported,
-  not checked), and fetch-group sizes 1 and 2.
+* The parameter sweep: ROWS = 1 (``WARP_WIDTH`` = ``NUM_LANES`` = 32), ROWS = 16
+  and two banks per lane (where the issue rate is bounded at 0.67 and is
+  reported, not checked). Fetch-group sizes 1, 2, 4 and 16 on build C are run
+  by ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
+  ``perf_issue_scattered`` and ``perf_group_move`` at each size.
 
 Formal proofs
 -------------
@@ -591,6 +643,20 @@ The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line
 faults, each applied to a copy of the tree and run against the test named in
 its row. ``dv/mutants/README.md`` describes the draw and the run.
 
+One further deliberate test bug was run by hand, outside ``make mutants``, to
+show that ``sfu_starvation`` catches a warp starved of unit credits. The tree
+was copied outside the repository and one line of ``rtl/gzws_scheduler.sv``
+(line 288) was changed in the copy from
+``reserve_valid_d[unit] = 1'b1;`` to ``reserve_valid_d[unit] = 1'b0;``, so no
+unit is ever reserved for a waiting warp. In the copy, build R was built with
+``make build/sim/top-r/built`` and the kernel was run with
+``scripts/run_test.sh sfu_starvation kernel/sfu_starvation build/sim/top-r 19``
+(what ``make build/test/sfu_starvation.result`` runs). The test failed on the
+testbench's wait bound at cycle 1689 with "launch 7 (warp 7) has waited 1001
+cycles for a dispatch at pc 4", the full warp at its first SFU instruction,
+and the longest wait of the run reached 2344 cycles. Unchanged, the kernel
+passes on build C with a longest wait of 136 cycles.
+
 Limits
 ------
 
@@ -601,5 +667,15 @@ Limits
   flagged.
 * A row index not below ``ROWS`` can be encoded only where ``ROWS`` is 1, so the
   builds with four rows do not exercise that case of ``LAUNCH_BEAT_ORDER``.
-* The collect-latency figure is internal and is measured by the operand-path
-  testbench, not here.
+* The collect-latency figure is internal. It is measured by the operand-path
+  testbench and, at the top level, by the bound probe
+  ``gzws_collector_latency_checker``.
+* Whether a lane write was held in its write slot, whether two records of one
+  port completed in one cycle, and when a launch register write reached its
+  bank are not seen at the ports. ``same_cycle_writes``, ``raw_held_lane``,
+  ``duplicate_last_record`` and ``relaunch_traffic`` build the traffic in which
+  these happen and check the results, and the bound checkers see the events
+  themselves.
+* A sub-warp dispatched after its warp's STOP shows that the warp exited with
+  work inside the block, not that this work sat in a collector rather than in
+  the former or a dispatch register.

@@ -212,6 +212,9 @@ module tb_gzws_top;
       duplicated[launch_index] = 1'b1;
       duplicate_slot[unit] = slot;
       unit_models[unit].inject_record(unit_models[unit].taken_last.record);
+      gzws_tb_log::note(
+          $sformatf(
+          "unit %0d repeats the last record of launch %0d (warp %0d)", unit, launch_index, slot));
       duplicates++;
       if (unit_models[unit].taken_last.record.write) duplicate_writes++;
     end
