@@ -63,8 +63,8 @@ rising edge.
        withholding of ready records; the LSU model has its own memory and performs
        each access when it takes the sub-warp; with ``duplicate_last_record`` a unit
        presents a copy of a warp's last record in the cycle after the block takes
-       the original, and the launch driver holds back headers until the copy is
-       taken, so the copy can never meet a new warp in the same slot
+       the original; the launch driver presents no new header until the copy
+       is taken, and a START for the copy's warp before then fails the test
    * - APB driver
      - setup and access phases, waits for ``apb_pready``
    * - watchdog
@@ -655,7 +655,7 @@ unit is ever reserved for a waiting warp. In the copy, build R was built with
 testbench's wait bound at cycle 1689 with "launch 7 (warp 7) has waited 1001
 cycles for a dispatch at pc 4", the full warp at its first SFU instruction,
 and the longest wait of the run reached 2344 cycles. Unchanged, the kernel
-passes on build C with a longest wait of 136 cycles.
+passes with a longest wait of 116 cycles on build R and 136 on build C.
 
 Limits
 ------
