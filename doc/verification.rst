@@ -379,7 +379,8 @@ Kernels
      - threads 0, 1 and 16 write ``r8`` in two sub-warps 32 times, from the
        ALU at latency 1 to 3 and from the MUL at 20 to 40, among full warps
        that keep the writeback ports busy, each write followed by readers of
-       ``r8`` (DR20)
+       ``r8``; 24 launches share the 16 slots, so a slot is reused after the
+       case and its new warp writes ``r8`` first (DR20)
    * - ``raw_held_lane``
      - read-after-write chains on a packed sub-warp whose lanes sit in four
        banks, while other warps keep three-source reads waiting until they are

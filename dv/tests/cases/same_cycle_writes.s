@@ -1,5 +1,6 @@
-# threads 0, 1 and 16 write r8 in two sub-warps whose last writes can land in one cycle (DR20), among warps that keep the writeback ports busy
-.warps 16
+# threads 0, 1 and 16 write r8 in two sub-warps whose last writes can land in one cycle (DR20), among warps that keep the writeback ports busy; later launches reuse the slots and write r8 first
+.warps 24
+.wgsize 1
 .init r0 gtid
 .init r1 rand
 .init r2 rand
