@@ -383,8 +383,9 @@ Kernels
        case and its new warp writes ``r8`` first (DR20)
    * - ``raw_held_lane``
      - read-after-write chains on a packed sub-warp whose lanes sit in four
-       banks, while other warps keep three-source reads waiting until they are
-       urgent
+       banks, while other warps load the same banks with three-source reads
+       and writes, so a read can reach its wait bound and hold back one lane's
+       write; every lane of the dependent instruction must read the new value
    * - ``lane_banks``
      - packed sub-warps (row equal to lane modulo four, plus two more rows in
        every even lane) whose lanes read one register from different banks,
