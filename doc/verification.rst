@@ -648,16 +648,16 @@ its row. ``dv/mutants/README.md`` describes the draw and the run.
 One further deliberate test bug was run by hand, outside ``make mutants``, to
 show that ``sfu_starvation`` catches a warp starved of unit credits. The tree
 was copied outside the repository and one line of ``rtl/gzws_scheduler.sv``
-(line 288) was changed in the copy from
+(line 302) was changed in the copy from
 ``reserve_valid_d[unit] = 1'b1;`` to ``reserve_valid_d[unit] = 1'b0;``, so no
 unit is ever reserved for a waiting warp. In the copy, build R was built with
 ``make build/sim/top-r/built`` and the kernel was run with
 ``scripts/run_test.sh sfu_starvation kernel/sfu_starvation build/sim/top-r 19``
 (what ``make build/test/sfu_starvation.result`` runs). The test failed on the
-testbench's wait bound at cycle 1689 with "launch 7 (warp 7) has waited 1001
+testbench's wait bound at cycle 1694 with "launch 7 (warp 7) has waited 1001
 cycles for a dispatch at pc 4", the full warp at its first SFU instruction,
-and the longest wait of the run reached 2344 cycles. Unchanged, the kernel
-passes with a longest wait of 116 cycles on build R and 136 on build C.
+and the longest wait of the run reached 2376 cycles. Unchanged, the kernel
+passes with a longest wait of 117 cycles on build R and 118 on build C.
 
 Limits
 ------
