@@ -322,8 +322,7 @@ with one clears it and lowers ``irq``.
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
 ``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
 per line. A third field ``c`` runs the entry on build C. Every built-in test and
-every kernel is listed once for build R and once for build C, with the same
-seed. Tests expected to fail are listed with a reason in
+every kernel is listed once for build R and once for build C. Tests expected to fail are listed with a reason in
 ``dv/tests/known_failing.list``.
 
 Kernels
