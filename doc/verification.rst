@@ -61,12 +61,29 @@ rising edge.
    * - unit models
      - ALU, MUL, SFU and LSU with random latency, random ``dispatch_ready`` and random
        withholding of ready records; the LSU model has its own memory and performs
-       each access when it takes the sub-warp
+       each access when it takes the sub-warp; with ``duplicate_last_record`` a unit
+       presents a copy of a warp's last record in the cycle after the block takes
+       the original; the launch driver presents no new header until the copy
+       is taken, and a START for the copy's warp before then fails the test
    * - APB driver
      - setup and access phases, waits for ``apb_pready``
    * - watchdog
      - fails the test when the launches have not all completed within
        ``max_cycles``
+   * - wait bounds
+     - with ``warp_wait_limit`` set, fails the test when a started warp that
+       still owes sub-warps goes that many cycles without a dispatch; with
+       ``launch_beat_wait_limit`` set, fails it when a register beat waits that
+       many cycles for ``launch_ready``
+   * - bound probes
+     - ``gzws_collector_latency_checker`` measures every sub-warp from its
+       allocation to the first cycle it is complete and prints the median, the
+       99th percentile and the longest at the end of every test;
+       ``gzws_top_load_checker`` counts the cycles that take a writing record
+       over the span from the first to the last; ``gzws_scheduler_group_checker``
+       counts group moves, moves off a stalled group and cycles without a pick
+       while a warp had credits and queue space, and prints
+       ``FIGURE group_wait=W limit=64``
 
 The checkers in the testbench are:
 
@@ -86,7 +103,26 @@ The checkers in the testbench are:
 * at the end, every memory word the model holds is compared with the LSU
   memory, the error bits, trap record and ``irq`` are read over APB and
   compared, and ``SUBWARPS`` must equal the number of sub-warps the model issues,
-* every ready and valid output is low while ``rst_n`` is low.
+* every ready and valid output is low while ``rst_n`` is low,
+* when last records are repeated, at least one repeated record writes a
+  register, and ``RECORD_IDLE_WARP`` is the only error bit set at the end,
+* with ``min_dispatch_after_stop`` set, at least that many sub-warps are
+  dispatched after their warp's STOP command.
+
+The testbench judges records only as :doc:`interface` states them at the
+ports. It makes no assumption about when the block takes a record or writes
+its lanes, so the write slots of variant C need no change to it. A record
+counts as outstanding from dispatch until the block takes it. ``done`` must
+not come while a record of its warp is still untaken, and a repeated record
+is taken when nothing of its warp is left to be taken, which is the case the
+``RECORD_IDLE_WARP`` rule covers. The end of each kernel run prints the
+longest wait of a warp for a dispatch, the longest register-beat wait and the
+number of sub-warps dispatched after their warp's STOP.
+
+A sub-warp dispatched after its warp's STOP was inside the block (former,
+collector or dispatch register) when the warp's last EXIT issued, because
+STOP follows that EXIT. This is how the testbench shows at the ports that a
+warp exited with sub-warps still in flight.
 
 Slots are assigned by the block. The testbench maps a slot to a launch at the
 START command, in launch order.
@@ -206,6 +242,24 @@ has a bit set only for each source the form names.
    * - ``max_cycles``
      - 200000
      - watchdog limit
+   * - ``warp_wait_limit``
+     - none
+     - cycles a started warp that owes sub-warps may go without a dispatch
+   * - ``launch_beat_wait_limit``
+     - none
+     - cycles a register beat may wait for ``launch_ready``
+   * - ``duplicate_last_record``
+     - 0
+     - 1 repeats the last record of every warp once, and ``RECORD_IDLE_WARP``
+       is then expected
+   * - ``min_dispatch_after_stop``
+     - 0
+     - sub-warps that must be dispatched after their warp's STOP
+   * - ``check_collect_median``, ``check_collect_p99``
+     - none
+     - the collect-latency probe prints ``FIGURE collect_median=X target=N``
+       (likewise ``collect_p99``) with ``MET`` or ``MISSED``, and fails the
+       test when a checked figure is missed
 
 A figure is the ``SUBWARPS`` register, read over APB at the end, divided by the
 cycles from the first to the last dispatch. It is printed as
@@ -267,8 +321,9 @@ with one clears it and lowers ``irq``.
 
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
 ``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
-per line. A third field ``c`` runs the entry on build C. Tests expected to fail
-are listed with a reason in ``dv/tests/known_failing.list``, which is empty.
+per line. A third field ``c`` runs the entry on build C. Every built-in test and
+every kernel is listed once for build R and once for build C. Tests expected to fail are listed with a reason in
+``dv/tests/known_failing.list``.
 
 Kernels
 ~~~~~~~
@@ -294,7 +349,8 @@ Kernels
    * - ``base_reconverge``
      - reconvergence to the base entry, then a PC equal to the old rpc (DR15)
    * - ``exit_in_flight``, ``relaunch``
-     - exit with sub-warps still in flight, and relaunch into a slot after an
+     - exit with sub-warps still in flight (at least one sub-warp must be
+       dispatched after its warp's STOP), and relaunch into a slot after an
        exit and after a trap with an instruction still in the fetch model (DR8)
    * - ``store_load_conflict``
      - a store and a later load of one address with the store's reads delayed
@@ -304,13 +360,59 @@ Kernels
    * - ``launch_interleave``, ``barrier_half_exited``
      - interleaved workgroup headers (DR9, DR16), and a barrier after half the
        workgroup has exited, with stores read by other warps after it (DR5)
-   * - ``credit_exhaust``, ``sfu_starvation``
-     - ALU credits exhausted with dispatch stalled (DR1), and a full warp among
-       one-row warps on a slow SFU (DR18)
+   * - ``credit_exhaust``
+     - ALU credits exhausted with dispatch stalled (DR1)
+   * - ``sfu_starvation``
+     - a full warp (*k* = 4) among fifteen one-row warps on an SFU that takes
+       a sub-warp every three cycles and answers after 120, so about 40
+       sub-warps would be in flight against 32 credits; credits return one at
+       a time and the one-row warps take each of them, and ``warp_wait_limit``
+       (1000 cycles) fails the run if the full warp is never served (DR18)
+   * - ``single_thread``
+     - sub-warps with one active thread, from one-thread launches and from
+       full warps narrowed to thread 37, on every unit
+   * - ``read_meets_write``
+     - three-source reads with no dependence on the banks that other warps
+       write back into on three units in every cycle they can
+   * - ``same_cycle_writes``
+     - threads 0, 1 and 16 write ``r8`` in two sub-warps 32 times, from the
+       ALU at latency 1 to 3 and from the MUL at 20 to 40, among full warps
+       that keep the writeback ports busy, each write followed by readers of
+       ``r8``; 24 launches share the 16 slots, so a slot is reused after the
+       case and its new warp writes ``r8`` first (DR20)
+   * - ``raw_held_lane``
+     - read-after-write chains on a packed sub-warp whose lanes sit in four
+       banks, while other warps load the same banks with three-source reads
+       and writes, so a read can reach its wait bound and hold back one lane's
+       write; every lane of the dependent instruction must read the new value
+   * - ``lane_banks``
+     - packed sub-warps (row equal to lane modulo four, plus two more rows in
+       every even lane) whose lanes read one register from different banks,
+       among full warps writing into those banks
+   * - ``duplicate_last_record``
+     - the last record of each of 24 warps is presented twice, the copy in
+       the cycle after the original is taken, with relaunches into the freed
+       slots; ``RECORD_IDLE_WARP`` is expected and every result must hold
+       (DR22)
+   * - ``relaunch_traffic``
+     - 28 launches of twelve initial registers each into 16 slots while the
+       running warps write back from the ALU, MUL and SFU in every cycle they
+       can; a register beat may wait at most 64 cycles (DR24)
    * - ``random_dense``, ``random_mixed``, ``random_slow_units``, ``random_reset``
      - random code on fixed seeds, dense bank traffic, slow units, reset
    * - ``perf_issue_full``, ``perf_issue_row``, ``perf_slot_use``
      - the three performance figures of the specification
+   * - ``perf_issue_scattered``
+     - the issue rate with quarter-full warps, one thread per lane column in
+       a hashed row
+   * - ``perf_collect_latency``
+     - the collect latency on the issue-rate stream with every other
+       instruction destination-less, so writing records are taken on about
+       half of the cycles
+   * - ``perf_group_move``
+     - warps 0 to 3 loop on slow loads read by the next instruction while
+       warps 4 to 15 run the dependency-free stream, so the active fetch group
+       must move
    * - ``sm3_hash``
      - every thread hashes its own message of one to four blocks with SM3, with
        padding, so the block loop diverges
@@ -351,9 +453,37 @@ list of the points that were missed. Coverage is collected on build R only.
      - a read has waited ``READ_WAIT_MAX`` cycles and is marked urgent
      - ``store_load_conflict``, ``operand``
    * - ``c_urgent_read_holds_write``
+     - ``gzws_write_slots_checker``
+     - a write held in a slot waits because an urgent read holds its bank
+     - not measured since the write slots were added
+   * - ``c_record_held_slots_full``
      - ``gzws_writeback_checker``
-     - a record write is refused because an urgent read holds one of its banks
-     - ``store_load_conflict``, ``perf_issue_row``
+     - a record waits on its port because a slot queue it needs is full
+     - not measured yet
+   * - ``c_retire_same_cycle_completions``
+     - ``gzws_writeback_checker``
+     - two records of one port complete in the same cycle and retire one
+       after the other (DR20)
+     - not measured yet (``same_cycle_writes`` is written for it)
+   * - ``c_launch_write_overdue``
+     - ``gzws_write_slots_checker``
+     - a launch register write goes ahead of slot writes after waiting
+       ``LAUNCH_WAIT_LIMIT`` cycles (DR24)
+     - not measured yet (``relaunch_traffic`` is written for it)
+   * - ``c_refill_on_last_return``
+     - ``gzws_collector_checker``
+     - a collector is taken and refilled in the cycle its last words return
+       (DR23)
+     - ``operand``
+   * - ``c_bound_read_beats_write``
+     - ``gzws_operand_checker``
+     - a read that has lost ``READ_WAIT_MAX`` cycles to writes on its bank is
+       granted and the writes wait
+     - ``operand``
+   * - ``c_write_beats_read``
+     - ``gzws_operand_checker``
+     - a read below its wait bound loses its bank to a write in the same cycle
+     - ``operand``
    * - ``c_alloc_on_take``
      - ``gzws_operand_checker``
      - a collector is allocated in the cycle in which dispatch takes it (DR19)
@@ -432,11 +562,8 @@ list of the points that were missed. Coverage is collected on build R only.
 
 The completed-warp count of ``c_barrier_counts_exited`` and the owed branch
 records of ``c_nodest_record_in_branch`` are kept by the checkers themselves,
-not read from the design. ``sfu_starvation`` never runs short of unit credits,
-so it hits neither ``c_credit_refused`` nor the reservation points, which are
-reached by ``credit_exhaust`` and the performance kernels instead. The build C
-entries of the test list are not part of the coverage run, and the
-single-lane case of variant C is not counted.
+not read from the design. The build C entries of the test list are not part
+of the coverage run, and the single-lane case of variant C is not counted.
 
 Build and run
 -------------
@@ -468,12 +595,11 @@ every size from ``gzws_pkg``, so the same sources run on both builds.
 Planned tests
 ~~~~~~~~~~~~~
 
-* Issue-rate and collect-latency figures on build C with scattered masks (one
-  surviving thread per lane in random rows), which load writeback with records
-  whose lanes need different banks.
-* The parameter sweep: ROWS = 1 (``WARP_WIDTH`` = ``NUM_LANES`` = 32), ROWS = 16,
-  two banks per lane (where the issue rate is bounded at 0.67 and is reported,
-  not checked), and fetch-group sizes 1 and 2.
+* The parameter sweep: ROWS = 1 (``WARP_WIDTH`` = ``NUM_LANES`` = 32), ROWS = 16
+  and two banks per lane (where the issue rate is bounded at 0.67 and is
+  reported, not checked). Fetch-group sizes 1, 2, 4 and 16 on build C are run
+  by ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
+  ``perf_issue_scattered`` and ``perf_group_move`` at each size.
 
 Formal proofs
 -------------
@@ -771,6 +897,20 @@ The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line
 faults, each applied to a copy of the tree and run against the test named in
 its row. ``dv/mutants/README.md`` describes the draw and the run.
 
+One further deliberate test bug was run by hand, outside ``make mutants``, to
+show that ``sfu_starvation`` catches a warp starved of unit credits. The tree
+was copied outside the repository and one line of ``rtl/gzws_scheduler.sv``
+(line 302) was changed in the copy from
+``reserve_valid_d[unit] = 1'b1;`` to ``reserve_valid_d[unit] = 1'b0;``, so no
+unit is ever reserved for a waiting warp. In the copy, build R was built with
+``make build/sim/top-r/built`` and the kernel was run with
+``scripts/run_test.sh sfu_starvation kernel/sfu_starvation build/sim/top-r 19``
+(what ``make build/test/sfu_starvation.result`` runs). The test failed on the
+testbench's wait bound at cycle 1694 with "launch 7 (warp 7) has waited 1001
+cycles for a dispatch at pc 4", the full warp at its first SFU instruction,
+and the longest wait of the run reached 2376 cycles. Unchanged, the kernel
+passes with a longest wait of 117 cycles on build R and 118 on build C.
+
 Limits
 ------
 
@@ -781,5 +921,15 @@ Limits
   flagged.
 * A row index not below ``ROWS`` can be encoded only where ``ROWS`` is 1, so the
   builds with four rows do not exercise that case of ``LAUNCH_BEAT_ORDER``.
-* The collect-latency figure is internal and is measured by the operand-path
-  testbench, not here.
+* The collect-latency figure is internal. It is measured by the operand-path
+  testbench and, at the top level, by the bound probe
+  ``gzws_collector_latency_checker``.
+* Whether a lane write was held in its write slot, whether two records of one
+  port completed in one cycle, and when a launch register write reached its
+  bank are not seen at the ports. ``same_cycle_writes``, ``raw_held_lane``,
+  ``duplicate_last_record`` and ``relaunch_traffic`` build the traffic in which
+  these happen and check the results, and the bound checkers see the events
+  themselves.
+* A sub-warp dispatched after its warp's STOP shows that the warp exited with
+  work inside the block, not that this work sat in a collector rather than in
+  the former or a dispatch register.
