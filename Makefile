@@ -36,7 +36,7 @@ TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab test test-results coverage coverage-results formal synth pnr mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-results coverage coverage-results formal synth pnr gate mutants mutants-ci clean FORCE
 
 all: lint test elab
 
@@ -150,16 +150,40 @@ formal:
 
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn \
-	GZWS_BUILD=$(BUILD)
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn
 
+# both shipped builds at full size, each checked even when the other fails
 synth:
-	$(FLOW_MAKE) synth
-	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
-	  RUN_LOG_NAME_STEM=1_3_timing
+	@status=0; for build in $(BUILDS); do \
+	  $(FLOW_MAKE) GZWS_BUILD=$$build synth && \
+	  $(FLOW_MAKE) GZWS_BUILD=$$build run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	    RUN_LOG_NAME_STEM=1_3_timing > /dev/null; \
+	  echo "build $$build"; \
+	  syn/check_reports.sh synth build/syn/logs/asap7/gzws_$$build/base \
+	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
+	done; exit $$status
+
+# layout runs at the reduced sizes of syn/gzws_layout.f, in its own work area
+PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
+	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
+PNR_AREA = asap7/gzws_$(BUILD)_layout/base
 
 pnr:
-	$(FLOW_MAKE) finish
+	$(PNR_MAKE) finish
+	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_3_pnr_report \
+	  > /dev/null
+	syn/check_reports.sh pnr build/pnr/logs/$(PNR_AREA) build/pnr/reports/$(PNR_AREA)
+
+# gate-level check of the layout build's synthesized netlist, outside CI
+GATE_NETLIST = build/pnr/results/$(PNR_AREA)/1_2_yosys.v
+GATE_KERNEL ?= nodest_before_branch
+GATE_SEED ?= 6
+
+gate:
+	@test -f $(GATE_NETLIST) || $(PNR_MAKE) synth
+	@SIM_JOBS=$(SIM_JOBS) syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
+	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
 
 # mutants, each applied to its own copy of the tree
 mutants:

@@ -6,12 +6,15 @@ GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_FILE_LIST))
 
 export PLATFORM = asap7
 export DESIGN_NAME = gzws_top
-export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)
+export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)$(if $(filter layout,$(GZWS_SIZE)),_layout)
+
+# reduced sizes for layout, added to the build's own defines
+GZWS_SIZE_ITEMS := $(if $(filter layout,$(GZWS_SIZE)),$(shell cat $(SYN_DIR)/gzws_layout.f))
 
 # the synthesis RAM wrapper replaces the behavioral model
 export VERILOG_FILES = $(addprefix $(GZWS_ROOT)/,$(filter-out rtl/gzws_ram_1rw.sv,$(filter %.sv,$(GZWS_FILE_LIST_ITEMS)))) \
 	$(SYN_DIR)/gzws_ram_1rw.sv
-export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GZWS_FILE_LIST_ITEMS)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# usage: gate.sh NETLIST KERNEL SEED DEFINE...
+# runs one top-level kernel on the synthesized netlist in Verilator, then the reset check in Icarus
+set -uo pipefail
+
+netlist=$1
+kernel=$2
+seed=$3
+shift 3
+defines=("$@")
+out=build/gate
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+cell_models=("$cells"/asap7sc7p5t_*_RVT_*.v)
+mkdir -p "$out"
+
+[ -f "$netlist" ] || { echo "gate: missing netlist $netlist"; exit 1; }
+[ -f "dv/tests/cases/$kernel.s" ] || { echo "gate: missing kernel $kernel"; exit 1; }
+
+# the package gives the testbench its types, the netlist replaces every other rtl file
+echo "gate: verilator build of tb_gzws_top on $netlist"
+if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+  --timescale 1ns/10ps --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-2}" \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  --top-module tb_gzws_top --Mdir "$out/top" -o sim "${defines[@]}" \
+  rtl/gzws_pkg.sv "$netlist" "${cell_models[@]}" syn/fakeram7_256x32.sv \
+  dv/model/gzws_ref_model.sv dv/tb/gzws_tb_pkg.sv dv/tb/tb_gzws_top.sv > "$out/top_build.log" 2>&1; then
+  echo "gate: verilator build failed, see $out/top_build.log"
+  exit 1
+fi
+
+echo "gate: kernel $kernel, seed $seed"
+timeout "${TEST_TIMEOUT:-3600}" "$out/top/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +test=kernel +kernel=dv/tests/cases/"$kernel".s +seed="$seed" > "$out/top.log" 2>&1 < /dev/null
+status=$?
+if [ "$status" -ne 0 ] || ! grep -q '^PASS' "$out/top.log"; then
+  echo "gate: kernel $kernel failed (exit $status), see $out/top.log"
+  exit 1
+fi
+grep -E 'compared|^PASS' "$out/top.log"
+
+echo "gate: icarus reset check from unknown state"
+if ! iverilog -g2012 -o "$out/reset.vvp" syn/gzws_gate_reset_tb.v "$netlist" "${cell_models[@]}" \
+  syn/fakeram7_256x32.sv > "$out/reset_build.log" 2>&1; then
+  echo "gate: icarus build failed, see $out/reset_build.log"
+  exit 1
+fi
+timeout 600 vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1
+status=$?
+cat "$out/reset.log"
+[ "$status" -eq 0 ] && grep -q '^PASS' "$out/reset.log"
