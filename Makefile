@@ -163,20 +163,21 @@ synth:
 	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
 	done; exit $$status
 
-# layout runs at the reduced sizes of syn/gzws_layout.f, in its own work area
+# layout runs unit by unit at the reduced sizes of syn/gzws_layout.f, in its own work area
+PNR_UNIT ?= gzws_operand
 PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
 	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
-PNR_AREA = asap7/gzws_$(BUILD)_layout/base
+PNR_AREA = asap7/gzws_$(BUILD)_layout$(patsubst gzws_%,_%,$(filter-out gzws_top,$(PNR_UNIT)))/base
 
 pnr:
-	$(PNR_MAKE) finish
-	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_3_pnr_report \
+	$(PNR_MAKE) GZWS_UNIT=$(PNR_UNIT) finish
+	$(PNR_MAKE) GZWS_UNIT=$(PNR_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_3_pnr_report \
 	  > /dev/null
 	syn/check_reports.sh pnr build/pnr/logs/$(PNR_AREA) build/pnr/reports/$(PNR_AREA)
 
 # gate-level check of the layout build's synthesized netlist, outside CI
-GATE_NETLIST = build/pnr/results/$(PNR_AREA)/1_2_yosys.v
+GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
 GATE_KERNEL ?= nodest_before_branch
 GATE_SEED ?= 6
 

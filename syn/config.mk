@@ -5,8 +5,10 @@ GZWS_FILE_LIST := $(GZWS_ROOT)/rtl/gzws_$(GZWS_BUILD).f
 GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_FILE_LIST))
 
 export PLATFORM = asap7
-export DESIGN_NAME = gzws_top
-export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)$(if $(filter layout,$(GZWS_SIZE)),_layout)
+# a unit other than gzws_top can be taken alone, for layout unit by unit
+GZWS_UNIT ?= gzws_top
+export DESIGN_NAME = $(GZWS_UNIT)
+export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)$(if $(filter layout,$(GZWS_SIZE)),_layout)$(patsubst gzws_%,_%,$(filter-out gzws_top,$(GZWS_UNIT)))
 
 # reduced sizes for layout, added to the build's own defines
 GZWS_SIZE_ITEMS := $(if $(filter layout,$(GZWS_SIZE)),$(shell cat $(SYN_DIR)/gzws_layout.f))

@@ -1,5 +1,3 @@
-current_design gzws_top
-
 set clock_period 2500
 set io_max_delay [expr {0.2 * $clock_period}]
 set input_min_delay 50
