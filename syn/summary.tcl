@@ -16,15 +16,20 @@ proc report_summary {endpoints} {
   # fill, tap and end cells are left out of the cell count
   set cells 0
   set macros 0
+  set area 0
   foreach instance [[ord::get_db_block] getInsts] {
     set master [$instance getMaster]
     if {[$master isBlock]} {
       incr macros
-    } elseif {[$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW}} {
+    } elseif {[$master getType] ni {CORE CORE_TIEHIGH CORE_TIELOW}} {
+      continue
+    } else {
       incr cells
     }
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight]}]
   }
+  set microns [[ord::get_db_tech] getDbUnitsPerMicron]
   puts "cells $cells"
   puts "macros $macros"
-  puts "design area [format %.1f [rsz::design_area]]"
+  puts "design area [format %.1f [expr {$area / $microns / $microns}]] um2"
 }
