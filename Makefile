@@ -163,18 +163,22 @@ synth:
 	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
 	done; exit $$status
 
-# layout runs unit by unit at the reduced sizes of syn/gzws_layout.f, in its own work area
-PNR_UNIT ?= gzws_operand
+# layout runs unit by unit at the reduced sizes of syn/gzws_layout.f, in its own work area,
+# and every unit is checked even when another fails
+PNR_UNITS ?= gzws_operand gzws_scheduler gzws_ibuf gzws_launch gzws_csr gzws_former
 PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
 	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
-PNR_AREA = asap7/gzws_$(BUILD)_layout$(patsubst gzws_%,_%,$(filter-out gzws_top,$(PNR_UNIT)))/base
 
 pnr:
-	$(PNR_MAKE) GZWS_UNIT=$(PNR_UNIT) finish
-	$(PNR_MAKE) GZWS_UNIT=$(PNR_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_3_pnr_report \
-	  > /dev/null
-	syn/check_reports.sh pnr build/pnr/logs/$(PNR_AREA) build/pnr/reports/$(PNR_AREA)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  area=asap7/gzws_$(BUILD)_layout_$${unit#gzws_}/base; \
+	  $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
+	  $(PNR_MAKE) GZWS_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	    RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null; \
+	  echo "unit $$unit"; \
+	  syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
+	done; exit $$status
 
 # gate-level check of the layout build's synthesized netlist, outside CI
 GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
