@@ -187,7 +187,7 @@ GATE_SEED ?= 6
 
 gate:
 	@test -f $(GATE_NETLIST) || $(PNR_MAKE) synth
-	@SIM_JOBS=$(SIM_JOBS) syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
+	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
 	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
 
 # mutants, each applied to its own copy of the tree

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: gate.sh NETLIST KERNEL SEED DEFINE...
 # runs one top-level kernel on the synthesized netlist in Verilator, then the reset check in Icarus
+# the generated C++ is compiled with one job, because two parallel compiles of it can run out of memory
 set -uo pipefail
 
 netlist=$1
@@ -19,7 +20,7 @@ mkdir -p "$out"
 # the package gives the testbench its types, the netlist replaces every other rtl file
 echo "gate: verilator build of tb_gzws_top on $netlist"
 if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-  --timescale 1ns/10ps --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-2}" \
+  --timescale 1ns/10ps --x-assign unique --x-initial unique --build-jobs 1 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module tb_gzws_top --Mdir "$out/top" -o sim "${defines[@]}" \
   rtl/gzws_pkg.sv "$netlist" "${cell_models[@]}" syn/fakeram7_256x32.sv \
@@ -32,11 +33,12 @@ echo "gate: kernel $kernel, seed $seed"
 timeout "${TEST_TIMEOUT:-3600}" "$out/top/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +test=kernel +kernel=dv/tests/cases/"$kernel".s +seed="$seed" > "$out/top.log" 2>&1 < /dev/null
 status=$?
+kernel_passed=1
 if [ "$status" -ne 0 ] || ! grep -q '^PASS' "$out/top.log"; then
   echo "gate: kernel $kernel failed (exit $status), see $out/top.log"
-  exit 1
+  kernel_passed=0
 fi
-grep -E 'compared|^PASS' "$out/top.log"
+grep -E 'compared|^PASS|^FAIL' "$out/top.log"
 
 echo "gate: icarus reset check from unknown state"
 if ! iverilog -g2012 -o "$out/reset.vvp" syn/gzws_gate_reset_tb.v "$netlist" "${cell_models[@]}" \
@@ -47,4 +49,4 @@ fi
 timeout 600 vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1
 status=$?
 cat "$out/reset.log"
-[ "$status" -eq 0 ] && grep -q '^PASS' "$out/reset.log"
+[ "$status" -eq 0 ] && grep -q '^PASS' "$out/reset.log" && [ "$kernel_passed" = 1 ]
