@@ -34,7 +34,7 @@ UNIT_TESTS := $(UNIT_NAMES) $(addsuffix _c,$(UNIT_NAMES_C))
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr gate mutants clean FORCE
 
 all: lint test elab
 
@@ -167,16 +167,45 @@ perf-groups:
 
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn \
-	GZWS_BUILD=$(BUILD)
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn
 
+# both shipped builds at full size, each checked even when the other fails
 synth:
-	$(FLOW_MAKE) synth
-	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
-	  RUN_LOG_NAME_STEM=1_3_timing
+	@status=0; for build in $(BUILDS); do \
+	  $(FLOW_MAKE) GZWS_BUILD=$$build synth && \
+	  $(FLOW_MAKE) GZWS_BUILD=$$build run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	    RUN_LOG_NAME_STEM=1_3_timing > /dev/null; \
+	  echo "build $$build"; \
+	  syn/check_reports.sh synth build/syn/logs/asap7/gzws_$$build/base \
+	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
+	done; exit $$status
+
+# layout runs unit by unit at the reduced sizes of syn/gzws_layout.f, in its own work area,
+# and every unit is checked even when another fails
+PNR_UNITS ?= gzws_operand gzws_scheduler gzws_ibuf gzws_launch gzws_csr gzws_former
+PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
+	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
 
 pnr:
-	$(FLOW_MAKE) finish
+	@status=0; for unit in $(PNR_UNITS); do \
+	  area=asap7/gzws_$(BUILD)_layout_$${unit#gzws_}/base; \
+	  $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
+	  $(PNR_MAKE) GZWS_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	    RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null; \
+	  echo "unit $$unit"; \
+	  syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
+	done; exit $$status
+
+# gate-level check of the layout build's synthesized netlist, outside CI
+GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
+GATE_KERNEL ?= nodest_before_branch
+GATE_SEED ?= 6
+
+gate:
+	@test -f $(GATE_NETLIST) || $(PNR_MAKE) synth
+	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
+	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
 
 # mutants, each applied to its own copy of the tree and run in parallel
 mutants:
