@@ -422,8 +422,14 @@ package gzws_ref_model;
         CTRL_NOP: advance(warp, warp.position + 1, 1'b0);
         CTRL_JMP: advance(warp, instr.target, 1'b1);
         CTRL_EXIT: begin
+          int redirects_before;
+          redirects_before = warp.redirects.size();
           warp.exited |= mask;
           advance(warp, warp.position + 1, 1'b0);
+          // the block may redirect to the new top's pc even where the stream reaches it anyway
+          if (warp.state != WARP_FINISHED && warp.redirects.size() == redirects_before) begin
+            warp.redirects.push_back(warp.position);
+          end
         end
         CTRL_BAR: begin
           warp.state = WARP_BARRIER;
