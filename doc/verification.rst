@@ -268,7 +268,7 @@ with one clears it and lowers ``irq``.
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
 ``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
 per line. A third field ``c`` runs the entry on build C. Tests expected to fail
-are listed with a reason in ``dv/tests/known_failing.list``, which is empty.
+are listed with a reason in ``dv/tests/known_failing.list``.
 
 Kernels
 ~~~~~~~
@@ -583,14 +583,14 @@ where ``yices`` had not finished after five minutes.
      - 48 s, covers 83 s
      - ``make formal``
    * - a warp that stays ready is picked within 2 x ``GROUP_WAIT_LIMIT`` +
-       ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (176 at the proof size)
+       ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (42 at the proof size)
        while credits and queue entries come back within 4 cycles
-     - ``gzws_scheduler_formal``
-     - fails: undecided after its 300-second limit (listed in
+     - ``gzws_scheduler_formal``, ``bounded``
+     - bounded, 48 cycles (``abc bmc3``). Fails at step 43 (listed in
        ``dv/tests/known_failing.list``)
-     - covers written, not reached (smtbmc reached step 33 of the more than 66
-       they need in 9 minutes)
-     - 300 s
+     - ``c_group_pulled`` (7), ``c_reserved`` (24), ``c_reserve_served``
+       (24), in ``cover``
+     - 28 s, cover 72 s
      - ``make formal``
 
 The hazard harness is built for variant R, the first-release build. The
@@ -703,21 +703,25 @@ between (16 cycles), and a return to level 2 inside an outer divergence (21
 cycles).
 
 The scheduler harness uses fetch groups of 2 warps, so the build has two
-groups, with ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` as in the RTL,
-which takes neither as a parameter. A warp is ready when its buffer head is
-valid, the reconvergence unit reports it ready and live, and the head passes
-the scoreboard. The harness assumes that a ready warp stays ready with the
-same head and sub-warp count until it is picked and is then neither waiting on
-a long-latency result nor at a barrier, that a unit with charged credits
-returns one at least every 4 cycles (``RETURN_GAP``), that the former queue
-pops at least every 4 cycles while it holds entries (``POP_GAP``), and that no
-warp is launched. The bound is the one the fetch-group and reservation rules
-are meant to give: at most ``GROUP_WAIT_LIMIT`` cycles outside the active
-group, once more ``GROUP_WAIT_LIMIT`` while an overdue warp of another group
-is served, ``CREDIT_WAIT_LIMIT`` refused cycles before the warp reserves its
-unit, and then at most ``RETURN_GAP`` + ``POP_GAP`` for each warp served ahead
-of it. The bound checker asserts it in simulation only for a wait during which
-the credits and queue entries came back within those gaps.
+groups. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to 4 and 2 by the
+``GZWS_GROUP_WAIT_LIMIT`` and ``GZWS_CREDIT_WAIT_LIMIT`` defines in the
+``read_slang`` line of the ``.sby`` file. The shipped builds use 64 and 16. The
+group-wait and credit-wait counters are sized from the same parameters and
+compared with them, so the proof checks the same logic with shorter counts, and
+the bound is 42 cycles. A warp is ready when its buffer head is valid, the
+reconvergence unit reports it ready and live, and the head passes the
+scoreboard. The harness assumes that a ready warp stays ready with the same head
+and sub-warp count until it is picked and is then neither waiting on a
+long-latency result nor at a barrier, that a unit with charged credits returns
+one at least every 4 cycles (``RETURN_GAP``), that the former queue pops at
+least every 4 cycles while it holds entries (``POP_GAP``), and that no warp is
+launched. The bound is the one the fetch-group and reservation rules are meant
+to give: at most ``GROUP_WAIT_LIMIT`` cycles outside the active group, once
+more ``GROUP_WAIT_LIMIT`` while an overdue warp of another group is served,
+``CREDIT_WAIT_LIMIT`` refused cycles before the warp reserves its unit, and then
+at most ``RETURN_GAP`` + ``POP_GAP`` for each warp served ahead of it. The bound
+checker asserts it in simulation only for a wait during which the credits and
+queue entries came back within those gaps.
 
 This harness first found a circular wait. A warp *x* that was overdue inside
 the active group waited for a unit that a warp *y* of another group had
@@ -725,13 +729,25 @@ reserved. *y* was overdue too, but the group did not move while an overdue
 warp was inside it, and *y* could not be picked from outside because a group
 mate of *x* took every queue entry that freed, so neither was picked. The
 scheduler now gives a reservation holder outside the active group the group's
-pick priority. With that change the proof is still undecided: ``abc pdr`` does
-not conclude within the 300-second limit of the task, which therefore fails,
-and the shortest trace from reset that could break the bound is longer than
-``GROUP_WAIT_LIMIT`` cycles. The harness holds covers of a group move pulled
-by an overdue warp, a credit reservation, and a pick of the reserving warp, but
-no cover task runs them, because ``smtbmc`` took over 9 minutes to reach step 33
-of the more than 66 steps they need.
+pick priority.
+
+With that change the bound still fails. The ``bounded`` task finds a trace in
+which warp 3 is ready from step 1 and still not picked at step 43. Warp 3 pulls
+its group in at step 7 and holds a multiply head with credits to spare. Warp 2,
+its group mate, holds a special-function head, and warps 0 and 1 of the other
+group hold CTRL heads. The former queue pops once every three or four cycles and
+is full in between. In a cycle with a free entry, warps 2 and 3 both request and
+warp 2 wins the round-robin. In the full cycles warp 3 has no request, and the
+pick falls to warp 0 or 1, whose CTRL heads need no entry, which moves the
+round-robin pointer back below warp 2. Warp 2 is eligible again three cycles
+after each pick, so the pattern repeats. Warp 3 is inside the active group and
+is not short of credits, so neither the group wait nor a reservation ends its
+wait, and the wait has no bound. A run with one group of 4 warps, and the
+group-move cover left out because that build has no groups, fails in the same
+way at step 45, so the fault lies in the shared queue check and the round-robin
+pick, not in the fetch groups. The task is therefore listed in
+``dv/tests/known_failing.list``. Before the trace was found, ``abc pdr`` ran for
+its 300-second limit on the same harness without a result.
 
 The times below were measured with ``sby -f`` on each task on a machine shared
 with other jobs, where wall time ran about five times the process time.
@@ -760,9 +776,12 @@ with other jobs, where wall time ran about five times the process time.
    * - ``gzws_reconv`` ``cover``
      - pass, covers reached at steps 15, 16 and 21
      - 83 s
-   * - ``gzws_scheduler``
-     - fails, undecided at the 300-second limit
-     - 300 s of wall time
+   * - ``gzws_scheduler`` ``bounded``
+     - fails at step 43 of 48
+     - 28 s
+   * - ``gzws_scheduler`` ``cover``
+     - pass, covers reached at steps 7, 24 and 24
+     - 72 s
 
 Mutants
 -------

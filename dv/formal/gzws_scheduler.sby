@@ -1,12 +1,20 @@
+[tasks]
+bounded
+cover
+
 [options]
-mode prove
+bounded: mode bmc
+bounded: depth 48
+cover: mode cover
+cover: depth 30
 timeout 300
 
 [engines]
-abc pdr
+bounded: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+read_slang -D FORMAL -D GZWS_GROUP_SIZE=2 -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
 prep -top gzws_scheduler_formal
 flatten
 memory_map
