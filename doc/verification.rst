@@ -749,6 +749,13 @@ pick, not in the fetch groups. The task is therefore listed in
 ``dv/tests/known_failing.list``. Before the trace was found, ``abc pdr`` ran for
 its 300-second limit on the same harness without a result.
 
+The same starvation occurs at the shipped limits of 64 and 16. With one group
+of 4 warps, as in build R, and heads held at CTRL on warps 0 and 3, ALU on warp
+1 and multiply on warp 2, each of one sub-warp, ``abc bmc3`` finds warp 2
+waiting the full 176 cycles at step 189 (3 minutes). These extra assumptions on
+the heads only narrow the search, so the trace is also one of the unguided
+harness. That run is not part of ``make formal``.
+
 The times below were measured with ``sby -f`` on each task on a machine shared
 with other jobs, where wall time ran about five times the process time.
 
