@@ -749,12 +749,16 @@ pick, not in the fetch groups. The task is therefore listed in
 ``dv/tests/known_failing.list``. Before the trace was found, ``abc pdr`` ran for
 its 300-second limit on the same harness without a result.
 
-The same starvation occurs at the shipped limits of 64 and 16. With one group
-of 4 warps, as in build R, and heads held at CTRL on warps 0 and 3, ALU on warp
-1 and multiply on warp 2, each of one sub-warp, ``abc bmc3`` finds warp 2
-waiting the full 176 cycles at step 189 (3 minutes). These extra assumptions on
-the heads only narrow the search, so the trace is also one of the unguided
-harness. That run is not part of ``make formal``.
+The same starvation occurs at the shipped limits of 64 and 16. For these runs
+the heads were held at one sub-warp each, with fixed units, to narrow the
+search. Such assumptions only remove traces, so every trace found is also one
+of the harness without them. With one group of 4 warps, as in build R, CTRL
+heads on warps 0 and 3, an ALU head on warp 1 and a multiply head on warp 2,
+``abc bmc3`` finds warp 2 waiting the full 176 cycles at step 189 (3 minutes).
+With the two groups of the harness, an ALU head on warp 0, a multiply head on
+warp 1 and CTRL heads on warps 2 and 3, it finds warp 1 waiting 176 cycles
+inside the active group at step 183 (6 minutes). These runs are not part of
+``make formal``.
 
 The times below were measured with ``sby -f`` on each task on a machine shared
 with other jobs, where wall time ran about five times the process time.
