@@ -142,6 +142,13 @@ queue per bank and an entry holds the address, the lane mask and the data of
 every lane. In variant C the lanes of a record can write different banks, so
 there is one queue per lane and bank and an entry holds one word.
 
+Four slots per queue and sixteen retirement entries per port are needed by
+variant C with scattered masks, where every lane of a record writes a
+different bank and one lane held by an urgent read keeps the records behind
+it from retiring. With two slots and eight entries the scattered-mask issue
+rate of build C measured 0.885 to 0.894 over five seeds, and with four and
+sixteen it measured 0.901 to 0.911 (``perf_issue_scattered``).
+
 .. list-table::
    :header-rows: 1
 
@@ -167,8 +174,8 @@ arbiter waits only on flops and on the urgent flags, never on the skids or the
 acceptance logic. In variant R a slot head is held when any of its lanes has an
 urgent read on the bank.
 
-Each taken record gets an entry in its port's retirement queue (eight entries)
-holding the warp, the destination, the write flag and one pending bit per
+Each taken record gets an entry in its port's retirement queue
+(``RETIRE_DEPTH``, 16 entries) holding the warp, the destination, the write flag and one pending bit per
 slot queue column (one bit in variant R, one per lane in variant C). Every slot
 entry carries the port and retirement index of its record, and its write clears
 that bit. Without conflicts a record is written in the cycle after it is taken

@@ -78,7 +78,7 @@ builds are shipped.
 width 32, data width 32, opcode width 8, instruction buffer depth 2, former
 queue depth 4, ``READ_WAIT_MAX`` = 3, unit credits ALU 32, MUL 32, SFU 32 and
 LSU 128, ``CREDIT_WAIT_LIMIT`` = 16, ``LAUNCH_WAIT_LIMIT`` = 16 and
-``GROUP_WAIT_LIMIT`` = 64 cycles, and ``WRITE_SLOT_DEPTH`` = 2 write slots per
+``GROUP_WAIT_LIMIT`` = 64 cycles, and ``WRITE_SLOT_DEPTH`` = 4 write slots per
 bank (per lane and bank in variant C).
 A PC is an instruction index. The fall-through of the instruction at *pc* is
 *pc* + 1, and the all-ones PC is reserved and means "no reconvergence PC".

@@ -65,7 +65,8 @@ package gzws_pkg;
   localparam int LSU_CREDITS = 128;
   localparam int CREDIT_WAIT_LIMIT = `GZWS_CREDIT_WAIT_LIMIT;
   localparam int LAUNCH_WAIT_LIMIT = 16;
-  localparam int WRITE_SLOT_DEPTH = 2;
+  localparam int WRITE_SLOT_DEPTH = 4;
+  localparam int RETIRE_DEPTH = 16;
   localparam logic [PC_W-1:0] PC_NONE = '1;
 
   // derived sizes

@@ -28,7 +28,6 @@ module gzws_writeback
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1;
   localparam int SLICE_LANES = NUM_LANES / NUM_SLICES;
-  localparam int RETIRE_DEPTH = 8;
   localparam int RETIRE_INDEX_W = $clog2(RETIRE_DEPTH);
   localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1);
   localparam int TAG_W = EXEC_UNIT_W + RETIRE_INDEX_W;

@@ -4,7 +4,6 @@ module gzws_writeback_checker
   import gzws_pkg::*;
 #(
     parameter  int SKID_DEPTH     = 2,
-    parameter  int RETIRE_DEPTH   = 8,
     localparam int SKID_COUNT_W   = $clog2(SKID_DEPTH + 1),
     localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1),
     localparam int NUM_SLICES     = (VARIANT == VARIANT_C) ? NUM_LANES : 1
