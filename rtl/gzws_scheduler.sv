@@ -67,6 +67,9 @@ module gzws_scheduler
   logic       [     NUM_WARPS-1:0]                    resource_ok;
   logic       [     NUM_WARPS-1:0]                    pick_request;
   logic       [     NUM_WARPS-1:0]                    arbiter_request;
+  logic       [     NUM_WARPS-1:0]                    arbiter_grant;
+  logic                                               arbiter_grant_valid;
+  logic                                               queue_blocked;
   logic       [     NUM_WARPS-1:0]                    pick_onehot;
   logic                                               pick_valid;
   warp_t                                              pick_warp;
@@ -138,7 +141,7 @@ module gzws_scheduler
       head_unit[warp] = exec_unit_t'(ibuf_head_instr[warp].unit);
       credit_ok[warp] = credit_at_least[head_unit[warp]][reconv_sched_count[warp]];
       resource_ok[warp] = !head_exec[warp] ||
-          (credit_ok[warp] && queue_free && unit_allow_q[head_unit[warp]][warp]);
+          (credit_ok[warp] && unit_allow_q[head_unit[warp]][warp]);
       pick_request[warp] = eligible_q[warp] && ibuf_head_valid[warp] && resource_ok[warp];
     end
   end
@@ -165,11 +168,17 @@ module gzws_scheduler
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (arbiter_request),
-      .advance    (1'b1),
-      .grant      (pick_onehot),
-      .grant_valid(pick_valid),
+      .advance    (pick_valid),
+      .grant      (arbiter_grant),
+      .grant_valid(arbiter_grant_valid),
       .grant_index(pick_warp)
   );
+
+  // the former queue is checked for the round-robin winner only, so a warp that needs an entry
+  // keeps its turn while the queue is full instead of losing it to heads that need none
+  assign queue_blocked = (arbiter_grant & head_exec) != '0 && !queue_free;
+  assign pick_valid = arbiter_grant_valid && !queue_blocked;
+  assign pick_onehot = pick_valid ? arbiter_grant : '0;
 
   assign pick_exec = pick_valid && head_exec[pick_warp];
   assign pick_unit = head_unit[pick_warp];
