@@ -712,11 +712,11 @@ where ``yices`` had not finished after five minutes.
        ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (42 at the proof size)
        while credits and queue entries come back within 4 cycles
      - ``gzws_scheduler_formal``, ``bounded``
-     - bounded, 48 cycles (``abc bmc3``). Fails at step 43 (listed in
-       ``dv/tests/known_failing.list``)
+     - bounded, 48 cycles (``abc bmc3``), past the bound of 42 at the proof
+       limits; ``abc pdr`` did not decide an unbounded run in 300 s
      - ``c_group_pulled`` (7), ``c_reserved`` (24), ``c_reserve_served``
        (24), in ``cover``
-     - 28 s, cover 72 s
+     - 228 s, cover 72 s
      - ``make formal``
 
 The hazard harness is built for variant R, the first-release build. The
@@ -857,34 +857,23 @@ mate of *x* took every queue entry that freed, so neither was picked. The
 scheduler now gives a reservation holder outside the active group the group's
 pick priority.
 
-With that change the bound still fails. The ``bounded`` task finds a trace in
-which warp 3 is ready from step 1 and still not picked at step 43. Warp 3 pulls
-its group in at step 7 and holds a multiply head with credits to spare. Warp 2,
-its group mate, holds a special-function head, and warps 0 and 1 of the other
-group hold CTRL heads. The former queue pops once every three or four cycles and
-is full in between. In a cycle with a free entry, warps 2 and 3 both request and
-warp 2 wins the round-robin. In the full cycles warp 3 has no request, and the
-pick falls to warp 0 or 1, whose CTRL heads need no entry, which moves the
-round-robin pointer back below warp 2. Warp 2 is eligible again three cycles
-after each pick, so the pattern repeats. Warp 3 is inside the active group and
-is not short of credits, so neither the group wait nor a reservation ends its
-wait, and the wait has no bound. A run with one group of 4 warps, and the
-group-move cover left out because that build has no groups, fails in the same
-way at step 45, so the fault lies in the shared queue check and the round-robin
-pick, not in the fetch groups. The task is therefore listed in
-``dv/tests/known_failing.list``. Before the trace was found, ``abc pdr`` ran for
-its 300-second limit on the same harness without a result.
+With that change the bound still failed. The ``bounded`` task found a trace in
+which warp 3 was ready from step 1 and still not picked at step 43. The former
+queue popped once every three or four cycles and was full in between. In a
+cycle with a free entry, warps 2 and 3 both requested and warp 2 won the
+round-robin. In the full cycles warp 3 had no request, and the pick fell to
+warp 0 or 1, whose CTRL heads need no entry, which moved the round-robin
+pointer back below warp 2. Warp 3 was inside the active group and not short of
+credits, so neither the group wait nor a reservation ended its wait. The same
+starvation was found at the shipped limits of 64 and 16 with one group of 4
+warps (warp 2 waiting the full 176 cycles at step 189) and with two groups of 2
+(step 183), with the heads held at fixed units to narrow the search.
 
-The same starvation occurs at the shipped limits of 64 and 16. For these runs
-the heads were held at one sub-warp each, with fixed units, to narrow the
-search. Such assumptions only remove traces, so every trace found is also one
-of the harness without them. With one group of 4 warps, as in build R, CTRL
-heads on warps 0 and 3, an ALU head on warp 1 and a multiply head on warp 2,
-``abc bmc3`` finds warp 2 waiting the full 176 cycles at step 189 (3 minutes).
-With the two groups of the harness, an ALU head on warp 0, a multiply head on
-warp 1 and CTRL heads on warps 2 and 3, it finds warp 1 waiting 176 cycles
-inside the active group at step 183 (6 minutes). These runs are not part of
-``make formal``.
+The scheduler now checks the former queue for the round-robin winner only. A
+warp that needs an entry keeps its turn while the queue is full, and the
+round-robin pointer moves only on a pick. With that change the ``bounded`` task
+passes at depth 48 and the ``cover`` task reaches every cover. The runs at the
+shipped limits were not repeated after the change.
 
 The times below were measured with ``sby -f`` on each task on a machine shared
 with other jobs, where wall time ran about five times the process time.
@@ -914,8 +903,8 @@ with other jobs, where wall time ran about five times the process time.
      - pass, covers reached at steps 15, 16 and 21
      - 83 s
    * - ``gzws_scheduler`` ``bounded``
-     - fails at step 43 of 48
-     - 28 s
+     - pass, 48 cycles
+     - 228 s
    * - ``gzws_scheduler`` ``cover``
      - pass, covers reached at steps 7, 24 and 24
      - 72 s
