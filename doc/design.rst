@@ -60,6 +60,18 @@ covers the latency of that register. Shared resources (unit credits and former
 queue space) change with every pick, so the scheduler holds these counters
 itself and checks and charges them in the pick cycle.
 
+The unit credits are checked for every requesting warp before the round-robin
+pick, and a warp refused for credits ``CREDIT_WAIT_LIMIT`` cycles reserves its
+unit. The former queue is checked for the round-robin winner only. When the
+winner needs a queue entry and the queue is full, nothing is picked in that
+cycle and the round-robin pointer stays, so the winner keeps its turn. Checking
+the queue for every warp instead let the picks of CTRL heads, which need no
+entry, move the pointer in the cycles when the queue was full, and one warp
+could then lose every freed entry to another. The active fetch group and every
+warp holding a unit reservation share the pick priority. A reservation holder
+outside the group needs it, because a warp inside the group may wait on the
+reserved unit and keep the group from moving.
+
 Units
 -----
 
