@@ -67,9 +67,10 @@ assertions in ``dv/checkers``.
      - The active group sets priority only, the pick falls to other groups
        when it has no eligible warp, and the group moves when an outside warp
        has waited GROUP_WAIT_LIMIT cycles.
-     - build C runs of the test suite (group size 4) with a checker that the
-       active group moves only for an overdue warp or a stall; sizes 1 and 2
-       and the bound-on-waiting proof are not run yet
+     - ``make perf-groups`` (issue rate at group sizes 1, 2, 4 and 16);
+       ``perf_group_move``; a checker that the active group moves only for an
+       overdue warp or a stall; the bounded proof of the wait of a ready warp
+       (``gzws_scheduler.sby``)
    * - DR7
      - Records of a destination-less ALU instruction look like branch
        outcomes and resolve a pending branch on the wrong threads.
@@ -159,8 +160,10 @@ assertions in ``dv/checkers``.
        reservation (cover points ``c_reserve_holds_other`` and
        ``c_reserve_served``); scheduler checkers (a reserved unit is picked
        only by its waiter, a reservation only after ``CREDIT_WAIT_LIMIT``
-       refused cycles). ``sfu_starvation`` completes but never runs short of
-       credits, so it does not build the case as described
+       refused cycles). ``sfu_starvation`` runs a full warp short of SFU
+       credits behind one-row warps, and fails with the reservation removed
+       (a deliberate test bug run by hand, recorded in the verification
+       document)
    * - DR19
      - Freeing a collector only in the cycle after dispatch leaves about 14 %
        of cycles with no collector ready, about 0.86 sub-warps per cycle with
