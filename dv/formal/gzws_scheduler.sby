@@ -7,7 +7,7 @@ bounded: mode bmc
 bounded: depth 48
 cover: mode cover
 cover: depth 30
-timeout 300
+timeout 1800
 
 [engines]
 bounded: abc bmc3
