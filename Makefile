@@ -11,7 +11,8 @@ YOSYS ?= yosys
 
 WAIVERS := rtl/gzws_lint.vlt
 RTL_FILES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
-DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2>/dev/null)
+# only the compiled testbench sources; kernels, lists and exclusions are read at run time
+DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
 
 # tests.list and kernels.list hold a name per line, then an optional seed (default 1) and
 # build (default r). The key of an entry is its name, followed by -SEED when the name is
