@@ -123,73 +123,50 @@ module gzws_scoreboard
     end
   end
 
-  // outstanding sub-warps per warp
+  // per-warp counts, sub-warps outstanding until their records retire and records owed
+  // until writeback takes them, which is what the idle-record check needs
+  function automatic outstanding_t next_count(outstanding_t count, outstanding_t added,
+                                              logic [RELEASE_COUNT_W-1:0] removed, logic clear);
+    return clear ? '0 : count + added - OUTSTANDING_W'(removed);
+  endfunction
+
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      logic [RELEASE_COUNT_W-1:0] returned;
-      logic                       added;
+      logic         [RELEASE_COUNT_W-1:0] returned;
+      logic         [RELEASE_COUNT_W-1:0] taken;
+      logic                               added;
+      outstanding_t                       added_count;
       returned = '0;
+      taken = '0;
       for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
         if (writeback_scoreboard_release_valid[unit] &&
             writeback_scoreboard_release[unit].warp == warp_t'(warp)) begin
           returned = returned + 1'b1;
         end
-      end
-      added = issue_exec_s1 && sched_issue_s1.warp == warp_t'(warp);
-      outstanding_d[warp] = outstanding_q[warp] - OUTSTANDING_W'(returned) +
-          (added ? OUTSTANDING_W'(sched_issue_s1.count) : '0);
-      outstanding_enable[warp] = added || returned != '0 || launch_clear[warp];
-      if (launch_clear[warp]) begin
-        outstanding_d[warp] = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else begin
-      for (int warp = 0; warp < NUM_WARPS; warp++) begin
-        if (outstanding_enable[warp]) begin
-          outstanding_q[warp] <= outstanding_d[warp];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      scoreboard_warp_drained[warp] = outstanding_q[warp] == '0;
-    end
-  end
-
-  // records not yet taken by writeback per warp, which is what the idle-record check needs
-  always_comb begin
-    for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      logic [RELEASE_COUNT_W-1:0] taken;
-      logic                       added;
-      taken = '0;
-      for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
         if (writeback_scoreboard_taken_valid[unit] &&
             writeback_scoreboard_taken_warp[unit] == warp_t'(warp)) begin
           taken = taken + 1'b1;
         end
       end
       added = issue_exec_s1 && sched_issue_s1.warp == warp_t'(warp);
-      owed_d[warp] = owed_q[warp] - OUTSTANDING_W'(taken) +
-          (added ? OUTSTANDING_W'(sched_issue_s1.count) : '0);
+      added_count = added ? OUTSTANDING_W'(sched_issue_s1.count) : '0;
+      outstanding_d[warp] =
+          next_count(outstanding_q[warp], added_count, returned, launch_clear[warp]);
+      outstanding_enable[warp] = added || returned != '0 || launch_clear[warp];
+      owed_d[warp] = next_count(owed_q[warp], added_count, taken, launch_clear[warp]);
       owed_enable[warp] = added || taken != '0 || launch_clear[warp];
-      if (launch_clear[warp]) begin
-        owed_d[warp] = '0;
-      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      outstanding_q <= '0;
       owed_q <= '0;
     end else begin
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (outstanding_enable[warp]) begin
+          outstanding_q[warp] <= outstanding_d[warp];
+        end
         if (owed_enable[warp]) begin
           owed_q[warp] <= owed_d[warp];
         end
@@ -199,6 +176,7 @@ module gzws_scoreboard
 
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      scoreboard_warp_drained[warp]   = outstanding_q[warp] == '0;
       scoreboard_writeback_owed[warp] = owed_q[warp] != '0;
     end
   end
