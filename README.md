@@ -165,12 +165,12 @@ run times, is in `doc/verification.rst`.
 
 | Build | Cells | Area | Macros | Worst setup slack, slow corner, before placement | Measured by |
 |---|---|---|---|---|---|
-| R, full size | 372,623 | 139,050 µm² | 260 | +953.1 ps | `make synth` |
+| R, full size | 397,759 | 142,604 µm² | 260 | +899.1 ps | `make synth` |
 | C, full size | not measured | | | | `make synth` |
 
-The build R figures are from the RTL before the last change to the write-slot
-and retirement depths and to the scheduler's queue check, which were made after
-the run started. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
+The worst setup path of build R runs from the launch port's register beat into
+the launch unit's reservation state, and the input delay of a fifth of the
+period is part of it. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
 stack RAM (256 x 128) to four more, 260 macros in all, through
 `syn/gzws_ram_1rw.sv`. The behavioral `rtl/gzws_ram_1rw.sv` stays the simulation
 model, and `syn/fakeram7_256x32.sv` models the macro for the gate-level check.
@@ -199,8 +199,7 @@ identity register returns its value.
   model in place of the behavioral RAM, and the cause is not found.
 - Synthesis of build C at full size has not finished: its technology mapping
   takes about an hour, and the run was stopped. Its timing is therefore not
-  shown, and build R was not synthesized again after the last change to the
-  write-slot depth and the scheduler's queue check.
+  shown.
 - The proofs of the reconverged mask (22 cycles), of the variant C collector
   words (12 cycles) and of the wait bound (48 cycles, at wait limits of 4 and 2)
   are bounded. The hazard proof runs on variant R only in `make formal`.
