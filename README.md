@@ -166,11 +166,14 @@ run times, is in `doc/verification.rst`.
 | Build | Cells | Area | Macros | Worst setup slack, slow corner, before placement | Measured by |
 |---|---|---|---|---|---|
 | R, full size | 397,759 | 142,604 µm² | 260 | +899.1 ps | `make synth` |
-| C, full size | not measured | | | | `make synth` |
+| C, full size | 603,785 | 166,432 µm² | 260 | +943.0 ps | `make synth` |
 
 The worst setup path of build R runs from the launch port's register beat into
 the launch unit's reservation state, and the input delay of a fifth of the
-period is part of it. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
+period is part of it. That of build C runs from the scheduler's reservation
+register through the credit check and the pick into the credit counters.
+Technology mapping takes about 35 minutes for build R and 85 minutes for build
+C. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
 stack RAM (256 x 128) to four more, 260 macros in all, through
 `syn/gzws_ram_1rw.sv`. The behavioral `rtl/gzws_ram_1rw.sv` stays the simulation
 model, and `syn/fakeram7_256x32.sv` models the macro for the gate-level check.
@@ -197,9 +200,6 @@ identity register returns its value.
   that is still being launched, at cycle 79, then wrong sub-warps. The same
   kernel passes on the RTL, also with the synthesis RAM wrapper and the macro
   model in place of the behavioral RAM, and the cause is not found.
-- Synthesis of build C at full size has not finished: its technology mapping
-  takes about an hour, and the run was stopped. Its timing is therefore not
-  shown.
 - The proofs of the reconverged mask (22 cycles), of the variant C collector
   words (12 cycles) and of the wait bound (48 cycles, at wait limits of 4 and 2)
   are bounded. The hazard proof runs on variant R only in `make formal`.
