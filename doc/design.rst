@@ -61,10 +61,14 @@ queue space) change with every pick, so the scheduler holds these counters
 itself and checks and charges them in the pick cycle.
 
 The unit credits are checked for every requesting warp before the round-robin
-pick, and a warp refused for credits ``CREDIT_WAIT_LIMIT`` cycles reserves its
-unit. The former queue is checked for the round-robin winner only. When the
-winner needs a queue entry and the queue is full, nothing is picked in that
-cycle and the round-robin pointer stays, so the winner keeps its turn. Checking
+pick. A warp refused its unit for ``CREDIT_WAIT_LIMIT`` cycles reserves it.
+Refused means short of credits, or shut out by the reservation of another warp,
+so the warps waiting on a unit take its reservation one after the other in the
+order they started to starve. The former queue is checked for the round-robin
+winner only. When the winner needs a queue entry and the queue is full, nothing
+is picked in that cycle, the round-robin pointer stays and the winner is held.
+A held warp is picked first as soon as it requests again, even when another
+warp has meanwhile joined the priority set or come earlier in the order. Checking
 the queue for every warp instead let the picks of CTRL heads, which need no
 entry, move the pointer in the cycles when the queue was full, and one warp
 could then lose every freed entry to another. The active fetch group and every

@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed twice before design by reviewers who had only the
 requirements and the plan, and once more when the operand path was changed to
-forward read data and to hold writes in slots per bank (DR20 to DR24). The
+forward read data and to hold writes in slots per bank (DR20 to DR24). A fault
+of the plan found later by a proof is kept in the same table (DR25). The
 table keeps every fault they could show, with the fix taken and the test or
 run that covers it. Test names are kernels in
 ``dv/tests/cases`` (run by ``make test``), testbench tests in
@@ -223,3 +224,19 @@ assertions in ``dv/checkers``.
        cycles, then goes ahead of unit records but not of urgent reads.
      - ``relaunch_traffic`` on build C; write-slot checker (launch wait bound, cover
        point ``c_launch_write_overdue``)
+   * - DR25
+     - With the former queue full, the round-robin winner keeps its turn only
+       while the set of requesting warps stays the same. A warp that reserves
+       a unit joins the priority set and takes the turn, a warp that reserves
+       the winner's own unit drops the winner's request, and a winner that
+       needs one credit is never short long enough to reserve the unit
+       itself. From reset, with every head at the ALU, a ready warp waited
+       42 cycles, past the stated bound.
+     - serious
+     - The winner held back by the full queue is held and picked first once
+       it requests again. A warp shut out by another warp's reservation
+       counts as refused, so the warps waiting on a unit take its reservation
+       in the order they started to starve.
+     - wait-bound proofs (``gzws_scheduler_wait.sby``, from reset and from a
+       free start that meets the scheduler invariants); scheduler wait
+       checker in every top-level test

@@ -97,6 +97,10 @@ module gzws_scheduler
   logic       [     NUM_WARPS-1:0]                    active_members;
   logic       [     NUM_WARPS-1:0]                    reserved_members;
   logic       [     NUM_WARPS-1:0]                    priority_members;
+  logic       [     NUM_WARPS-1:0]                    pool_request;
+  logic                                               held_valid_q;
+  warp_t                                              held_warp_q;
+  logic                                               held_request;
 
   always_comb begin
     launch_clear = '0;
@@ -159,8 +163,13 @@ module gzws_scheduler
   end
 
   assign priority_members = active_members | reserved_members;
-  assign arbiter_request = ((pick_request & priority_members) != '0) ?
+  assign pool_request = ((pick_request & priority_members) != '0) ?
       (pick_request & priority_members) : pick_request;
+
+  // a winner held back by a full former queue is served first once it requests again, because
+  // a change in the request set would otherwise hand its turn to a warp earlier in the order
+  assign held_request = held_valid_q && pick_request[held_warp_q];
+  assign arbiter_request = held_request ? NUM_WARPS'(1) << held_warp_q : pool_request;
 
   gzws_rr_arbiter #(
       .NUM_REQUESTS(NUM_WARPS)
@@ -179,6 +188,18 @@ module gzws_scheduler
   assign queue_blocked = (arbiter_grant & head_exec) != '0 && !queue_free;
   assign pick_valid = arbiter_grant_valid && !queue_blocked;
   assign pick_onehot = pick_valid ? arbiter_grant : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_warp_q  <= '0;
+    end else if (held_valid_q) begin
+      held_valid_q <= eligible_q[held_warp_q] && !pick_onehot[held_warp_q];
+    end else if (queue_blocked) begin
+      held_valid_q <= 1'b1;
+      held_warp_q  <= pick_warp;
+    end
+  end
 
   assign pick_exec = pick_valid && head_exec[pick_warp];
   assign pick_unit = head_unit[pick_warp];
@@ -234,11 +255,12 @@ module gzws_scheduler
     end
   end
 
-  // credit starvation: a warp refused for credits long enough reserves its unit
+  // credit starvation: a warp refused its unit long enough reserves it
+  // a warp shut out by another's reservation counts as refused, so waiting warps queue up for
+  // the next reservation in age order instead of losing it to warps that were short earlier
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      credit_short[warp] = eligible_q[warp] && ibuf_head_valid[warp] && head_exec[warp] &&
-          !credit_ok[warp];
+      credit_short[warp] = eligible_q[warp] && ibuf_head_valid[warp] && !resource_ok[warp];
     end
   end
 

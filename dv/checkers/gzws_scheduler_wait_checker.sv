@@ -24,7 +24,7 @@ module gzws_scheduler_wait_checker
   logic                        overdue_outside;
   logic                        group_stalled;
 
-  // cycles refused for credits
+  // cycles refused its unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refused <= '{default: 0};
@@ -65,7 +65,7 @@ module gzws_scheduler_wait_checker
   assign group_stalled = (active_members & reconv_warp_live & ~scoreboard_sched_long_wait &
       ~reconv_sched_barrier_wait) == '0;
 
-  // a warp is reserved only after CREDIT_WAIT_LIMIT cycles refused for credits
+  // a warp is reserved only after CREDIT_WAIT_LIMIT cycles refused its unit
   for (genvar warp = 0; warp < NUM_WARPS; warp++) begin : g_warp
     a_starving_after_limit :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
