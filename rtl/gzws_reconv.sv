@@ -90,20 +90,14 @@ module gzws_reconv
   logic           [NUM_WARPS-1:0] ram_request_write;
   stack_address_t [NUM_WARPS-1:0] ram_request_address;
   stack_word_t    [NUM_WARPS-1:0] ram_request_word;
-  logic           [NUM_WARPS-1:0] ctrl_request;
-  logic           [NUM_WARPS-1:0] trap_request;
-  logic           [NUM_WARPS-1:0] done_request;
-
   logic           [NUM_WARPS-1:0] ram_grant;
-  // one-hot grant kept for the checker, the index drives the mux
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [NUM_WARPS-1:0] ctrl_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           ctrl_grant_valid;
-  warp_t                          ctrl_grant_warp;
+  logic           [NUM_WARPS-1:0] ctrl_request;
+  fetch_ctrl_t    [NUM_WARPS-1:0] ctrl_payload;
+  logic           [NUM_WARPS-1:0] trap_request;
+  trap_t          [NUM_WARPS-1:0] trap_payload;
   logic           [NUM_WARPS-1:0] trap_grant;
-  logic                           trap_grant_valid;
-  warp_t                          trap_grant_warp;
+  logic           [NUM_WARPS-1:0] done_request;
+  done_t          [NUM_WARPS-1:0] done_payload;
   logic           [NUM_WARPS-1:0] done_grant;
   logic                           done_grant_valid;
   warp_t                          done_grant_warp;
@@ -112,14 +106,12 @@ module gzws_reconv
   logic                           pop_return_valid;
   warp_t                          pop_return_warp;
   stack_word_t                    pop_return_word;
-  logic           [NUM_WARPS-1:0] barrier_wait;
   logic           [NUM_WARPS-1:0] barrier_release;
 
   // branch record stage
   logic                           merge_valid_q;
   warp_t                          merge_warp_q;
   mask_t                          merge_taken_q;
-  mask_t                          record_taken;
 
   // issue classification, shared by all warps. The mask in the issue record is not used because
   // it equals the top mask, which cannot change while a warp issues.
@@ -135,38 +127,6 @@ module gzws_reconv
   branch_t                        issue_branch;
   logic           [          1:0] issue_pushes;
   logic           [    DEPTH_W:0] issue_grown_depth;
-
-  // output registers
-  logic                           ctrl_valid_q;
-  fetch_ctrl_t                    ctrl_q;
-  logic                           trap_valid_q;
-  trap_t                          trap_q;
-  logic                           done_valid_q;
-  done_t                          done_q;
-
-  function automatic count_t count_of(mask_t mask);
-    int unsigned total;
-    int unsigned column;
-    total = 0;
-    if (VARIANT == VARIANT_R) begin
-      for (int row = 0; row < ROWS; row++) begin
-        if (mask[row*NUM_LANES+:NUM_LANES] != '0) begin
-          total++;
-        end
-      end
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        column = 0;
-        for (int row = 0; row < ROWS; row++) begin
-          column += int'(mask[row*NUM_LANES+lane]);
-        end
-        if (column > total) begin
-          total = column;
-        end
-      end
-    end
-    return count_t'(total);
-  endfunction
 
   // issue classification
   assign issue_instr = sched_issue_s1.instr;
@@ -192,33 +152,16 @@ module gzws_reconv
     issue_branch.overflow = issue_pushes != '0 && issue_grown_depth > (DEPTH_W + 1)'(STACK_DEPTH);
   end
 
-  // branch records, scattered to thread positions
-  always_comb begin
-    record_taken = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int row = 0; row < ROWS; row++) begin
-        if (writeback_reconv_branch.lane_valid[lane] &&
-            writeback_reconv_branch.lane_row[lane] == row_t'(row)) begin
-          record_taken[row*NUM_LANES+lane] = writeback_reconv_branch.taken[lane];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_valid_q <= 1'b0;
-    end else begin
-      merge_valid_q <= writeback_reconv_branch_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (writeback_reconv_branch_valid) begin
-      merge_warp_q  <= writeback_reconv_branch.warp;
-      merge_taken_q <= record_taken;
-    end
-  end
+  // branch records, at thread positions one cycle later
+  gzws_reconv_merge u_merge (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .writeback_reconv_branch_valid(writeback_reconv_branch_valid),
+      .writeback_reconv_branch      (writeback_reconv_branch),
+      .merge_valid                  (merge_valid_q),
+      .merge_warp                   (merge_warp_q),
+      .merge_taken                  (merge_taken_q)
+  );
 
   // per-warp control
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
@@ -227,6 +170,7 @@ module gzws_reconv
     warp_state_e state_d;
     logic        top_load;
     top_t        top_d;
+    count_t      count_d;
     logic        exited_load;
     logic        branch_load;
     logic        taken_load;
@@ -253,7 +197,7 @@ module gzws_reconv
     assign issue = sched_issue_valid_s1 && sched_issue_s1.warp == warp_t'(w);
     assign merge = merge_valid_q && merge_warp_q == warp_t'(w);
     assign pop_return = pop_return_valid && pop_return_warp == warp_t'(w);
-    assign ctrl_sent = ctrl_valid_q && ctrl_q.warp == warp_t'(w);
+    assign ctrl_sent = reconv_ibuf_ctrl_valid && reconv_ibuf_ctrl.warp == warp_t'(w);
     assign head_at_rpc = ibuf_head_valid[w] && ibuf_head_instr[w].pc == top_q[w].rpc &&
         top_q[w].depth != depth_t'(1);
     assign taken_active = taken_q[w] & top_q[w].active;
@@ -449,6 +393,11 @@ module gzws_reconv
       end
     end
 
+    gzws_subwarp_count u_count (
+        .mask (top_d.active),
+        .count(count_d)
+    );
+
     // stack RAM request
     always_comb begin
       ram_request[w] = 1'b0;
@@ -483,8 +432,17 @@ module gzws_reconv
     // the warp holds its request state until the registered request is presented, so ready
     // stays low until the buffer has been flushed
     assign ctrl_request[w] = (state_q[w] == WARP_FETCH || state_q[w] == WARP_STOP) && !ctrl_sent;
+    assign ctrl_payload[w].warp = warp_t'(w);
+    assign ctrl_payload[w].cmd = (state_q[w] == WARP_STOP) ? FETCH_STOP : fetch_cmd_q[w];
+    assign ctrl_payload[w].pc = fetch_pc_q[w];
     assign trap_request[w] = trap_report_q[w];
+    assign trap_payload[w].cause = trap_cause_q[w];
+    assign trap_payload[w].warp = warp_t'(w);
+    assign trap_payload[w].pc = branch_q[w].pc;
     assign done_request[w] = state_q[w] == WARP_DONE && !trap_report_q[w];
+    assign done_payload[w].warp = warp_t'(w);
+    assign done_payload[w].workgroup = workgroup_q[w];
+    assign done_payload[w].trapped = trapped_q[w];
 
     // control state
     always_ff @(posedge clk or negedge rst_n) begin
@@ -502,7 +460,7 @@ module gzws_reconv
         state_q[w] <= state_d;
         if (top_load) begin
           top_q[w]   <= top_d;
-          count_q[w] <= count_of(top_d.active);
+          count_q[w] <= count_d;
         end
         if (taken_load) begin
           remaining_q[w] <= remaining_d;
@@ -545,8 +503,7 @@ module gzws_reconv
     assign reconv_sched_ready[w] = state_q[w] == WARP_RUN && top_q[w].active != '0 && !head_at_rpc;
     assign reconv_sched_mask[w] = top_q[w].active;
     assign reconv_sched_count[w] = count_q[w];
-    assign barrier_wait[w] = state_q[w] == WARP_BARRIER;
-    assign reconv_sched_barrier_wait[w] = barrier_wait[w];
+    assign reconv_sched_barrier_wait[w] = state_q[w] == WARP_BARRIER;
     assign reconv_warp_live[w] = state_q[w] != WARP_IDLE;
   end
 
@@ -564,103 +521,61 @@ module gzws_reconv
       .stack_reconv_read_word (pop_return_word)
   );
 
-  // fetch control
-  gzws_rr_arbiter #(
-      .NUM_REQUESTS(NUM_WARPS)
-  ) u_ctrl_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctrl_request),
-      .advance    (1'b1),
-      .grant      (ctrl_grant),
-      .grant_valid(ctrl_grant_valid),
-      .grant_index(ctrl_grant_warp)
+  // one fetch command, trap report and completion per cycle, each from a register. The grant
+  // outputs a use has no need for are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  gzws_rr_pick #(
+      .NUM_REQUESTS(NUM_WARPS),
+      .PAYLOAD_W   ($bits(fetch_ctrl_t))
+  ) u_ctrl_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request        (ctrl_request),
+      .request_payload(ctrl_payload),
+      .grant          (),
+      .grant_valid    (),
+      .grant_index    (),
+      .pick_valid     (reconv_ibuf_ctrl_valid),
+      .pick_payload   (reconv_ibuf_ctrl)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_valid_q <= 1'b0;
-      ctrl_q <= '0;
-    end else begin
-      ctrl_valid_q <= ctrl_grant_valid;
-      if (ctrl_grant_valid) begin
-        ctrl_q.warp <= ctrl_grant_warp;
-        ctrl_q.cmd <= (state_q[ctrl_grant_warp] == WARP_STOP) ? FETCH_STOP :
-            fetch_cmd_q[ctrl_grant_warp];
-        ctrl_q.pc <= fetch_pc_q[ctrl_grant_warp];
-      end
-    end
-  end
-
-  assign reconv_ibuf_ctrl_valid = ctrl_valid_q;
-  assign reconv_ibuf_ctrl = ctrl_q;
-
-  // trap reports
-  gzws_rr_arbiter #(
-      .NUM_REQUESTS(NUM_WARPS)
-  ) u_trap_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (trap_request),
-      .advance    (1'b1),
-      .grant      (trap_grant),
-      .grant_valid(trap_grant_valid),
-      .grant_index(trap_grant_warp)
+  gzws_rr_pick #(
+      .NUM_REQUESTS(NUM_WARPS),
+      .PAYLOAD_W   ($bits(trap_t))
+  ) u_trap_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request        (trap_request),
+      .request_payload(trap_payload),
+      .grant          (trap_grant),
+      .grant_valid    (),
+      .grant_index    (),
+      .pick_valid     (reconv_csr_trap_valid),
+      .pick_payload   (reconv_csr_trap)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trap_valid_q <= 1'b0;
-      trap_q <= '0;
-    end else begin
-      trap_valid_q <= trap_grant_valid;
-      if (trap_grant_valid) begin
-        trap_q.cause <= trap_cause_q[trap_grant_warp];
-        trap_q.warp <= trap_grant_warp;
-        trap_q.pc <= branch_q[trap_grant_warp].pc;
-      end
-    end
-  end
-
-  assign reconv_csr_trap_valid = trap_valid_q;
-  assign reconv_csr_trap = trap_q;
-
-  // completion
-  gzws_rr_arbiter #(
-      .NUM_REQUESTS(NUM_WARPS)
-  ) u_done_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (done_request),
-      .advance    (1'b1),
-      .grant      (done_grant),
-      .grant_valid(done_grant_valid),
-      .grant_index(done_grant_warp)
+  gzws_rr_pick #(
+      .NUM_REQUESTS(NUM_WARPS),
+      .PAYLOAD_W   ($bits(done_t))
+  ) u_done_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request        (done_request),
+      .request_payload(done_payload),
+      .grant          (done_grant),
+      .grant_valid    (done_grant_valid),
+      .grant_index    (done_grant_warp),
+      .pick_valid     (done_valid),
+      .pick_payload   (done)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-      done_q <= '0;
-    end else begin
-      done_valid_q <= done_grant_valid;
-      if (done_grant_valid) begin
-        done_q.warp <= done_grant_warp;
-        done_q.workgroup <= workgroup_q[done_grant_warp];
-        done_q.trapped <= trapped_q[done_grant_warp];
-      end
-    end
-  end
-
-  assign done_valid = done_valid_q;
-  assign done = done_q;
 
   gzws_reconv_barrier u_barrier (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .launch_warp_start_valid      (launch_warp_start_valid),
       .launch_warp_start            (launch_warp_start),
-      .reconv_barrier_wait          (barrier_wait),
+      .reconv_barrier_wait          (reconv_sched_barrier_wait),
       .reconv_barrier_workgroup     (workgroup_q),
       .scoreboard_warp_drained      (scoreboard_warp_drained),
       .reconv_barrier_complete_valid(done_grant_valid),

@@ -13,55 +13,62 @@ module gzws_reconv_stack
     output logic  [STACK_WORD_W-1:0]                       stack_reconv_read_word
 );
 
-  logic                         grant_valid;
-  warp_t                        grant_warp;
-  logic                         ram_enable_q;
-  logic                         ram_write_q;
-  logic  [STACK_RAM_ADDR_W-1:0] ram_address_q;
-  logic  [    STACK_WORD_W-1:0] ram_word_q;
-  warp_t                        ram_warp_q;
-  logic  [    STACK_WORD_W-1:0] ram_read_data;
-  logic                         read_valid_q;
-  warp_t                        read_warp_q;
-  logic                         return_valid_q;
-  warp_t                        return_warp_q;
-  logic  [    STACK_WORD_W-1:0] return_word_q;
+  typedef struct packed {
+    warp_t                       warp;
+    logic                        write;
+    logic [STACK_RAM_ADDR_W-1:0] address;
+    logic [STACK_WORD_W-1:0]     word;
+  } access_t;
 
-  gzws_rr_arbiter #(
-      .NUM_REQUESTS(NUM_WARPS)
-  ) u_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (reconv_stack_request),
-      .advance    (1'b1),
-      .grant      (stack_reconv_grant),
-      .grant_valid(grant_valid),
-      .grant_index(grant_warp)
+  access_t [   NUM_WARPS-1:0] request_access;
+  logic                       ram_enable;
+  access_t                    ram_access;
+  logic    [STACK_WORD_W-1:0] ram_read_data;
+  logic                       read_valid_q;
+  warp_t                      read_warp_q;
+  logic                       return_valid_q;
+  warp_t                      return_warp_q;
+  logic    [STACK_WORD_W-1:0] return_word_q;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    assign request_access[w].warp = warp_t'(w);
+    assign request_access[w].write = reconv_stack_write[w];
+    assign request_access[w].address = reconv_stack_address[w];
+    assign request_access[w].word = reconv_stack_word[w];
+  end
+
+  // request, RAM access and read return each take one registered stage, and the warp travels
+  // in the payload, so the grant index is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  gzws_rr_pick #(
+      .NUM_REQUESTS(NUM_WARPS),
+      .PAYLOAD_W   ($bits(access_t))
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request        (reconv_stack_request),
+      .request_payload(request_access),
+      .grant          (stack_reconv_grant),
+      .grant_valid    (),
+      .grant_index    (),
+      .pick_valid     (ram_enable),
+      .pick_payload   (ram_access)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // request, RAM access and read return each take one registered stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_enable_q <= 1'b0;
-      ram_write_q <= 1'b0;
-      read_valid_q <= 1'b0;
+      read_valid_q   <= 1'b0;
       return_valid_q <= 1'b0;
     end else begin
-      ram_enable_q <= grant_valid;
-      ram_write_q <= grant_valid && reconv_stack_write[grant_warp];
-      read_valid_q <= ram_enable_q && !ram_write_q;
+      read_valid_q   <= ram_enable && !ram_access.write;
       return_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grant_valid) begin
-      ram_address_q <= reconv_stack_address[grant_warp];
-      ram_word_q <= reconv_stack_word[grant_warp];
-      ram_warp_q <= grant_warp;
-    end
-    if (ram_enable_q) begin
-      read_warp_q <= ram_warp_q;
+    if (ram_enable) begin
+      read_warp_q <= ram_access.warp;
     end
     if (read_valid_q) begin
       return_warp_q <= read_warp_q;
@@ -74,10 +81,10 @@ module gzws_reconv_stack
       .WIDTH(STACK_WORD_W)
   ) u_ram (
       .clk       (clk),
-      .enable    (ram_enable_q),
-      .write     (ram_write_q),
-      .address   (ram_address_q),
-      .write_data(ram_word_q),
+      .enable    (ram_enable),
+      .write     (ram_access.write),
+      .address   (ram_access.address),
+      .write_data(ram_access.word),
       .read_data (ram_read_data)
   );
 

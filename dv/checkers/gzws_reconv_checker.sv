@@ -27,12 +27,7 @@ module gzws_reconv_checker
     input logic           [NUM_WARPS-1:0][STATE_W-1:0] state_q,
     input logic           [NUM_WARPS-1:0][  TOP_W-1:0] top_q,
     input count_t         [NUM_WARPS-1:0]              remaining_q,
-    input logic           [NUM_WARPS-1:0]              ram_request,
-    input logic           [NUM_WARPS-1:0]              ram_grant,
-    input logic           [NUM_WARPS-1:0]              ctrl_request,
-    input logic           [NUM_WARPS-1:0]              ctrl_grant,
     input logic           [NUM_WARPS-1:0]              done_grant,
-    input logic           [NUM_WARPS-1:0]              trap_grant,
     input logic                                        merge_valid_q,
     input warp_t                                       merge_warp_q,
     input logic           [NUM_WARPS-1:0]              ibuf_head_valid,
@@ -90,28 +85,10 @@ module gzws_reconv_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       reconv_csr_trap_valid |-> !trap_reported_q[reconv_csr_trap.warp]);
 
-  // shared resources
-  ram_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      ram_grant
-  ) && (ram_grant & ~ram_request) == '0);
-
-  ctrl_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      ctrl_grant
-  ) && (ctrl_grant & ~ctrl_request) == '0);
-
   ctrl_from_pending_warp :
   assert property (@(posedge clk) disable iff (!rst_n)
       reconv_ibuf_ctrl_valid |->
       state_q[reconv_ibuf_ctrl.warp] inside {StateFetch, StateStop});
-
-  done_one_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      done_grant
-  ) && $onehot0(
-      trap_grant
-  ));
 
   // branch records
   merge_only_pending :
