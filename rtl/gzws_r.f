@@ -12,6 +12,7 @@ rtl/gzws_subwarp_count.sv
 rtl/gzws_reconv_stack.sv
 rtl/gzws_reconv_barrier.sv
 rtl/gzws_reconv_merge.sv
+rtl/gzws_reconv_report.sv
 rtl/gzws_reconv.sv
 rtl/gzws_former.sv
 rtl/gzws_collector.sv

@@ -80,12 +80,9 @@ module gzws_reconv
   count_t                         count_q             [NUM_WARPS];
   fetch_cmd_e                     fetch_cmd_q         [NUM_WARPS];
   pc_t                            fetch_pc_q          [NUM_WARPS];
-  trap_cause_e                    trap_cause_q        [NUM_WARPS];
-  logic                           trap_report_q       [NUM_WARPS];
-  logic                           trapped_q           [NUM_WARPS];
   warp_t          [NUM_WARPS-1:0] workgroup_q;
 
-  // requests into the shared resources
+  // stack RAM and fetch command requests
   logic           [NUM_WARPS-1:0] ram_request;
   logic           [NUM_WARPS-1:0] ram_request_write;
   stack_address_t [NUM_WARPS-1:0] ram_request_address;
@@ -93,11 +90,12 @@ module gzws_reconv
   logic           [NUM_WARPS-1:0] ram_grant;
   logic           [NUM_WARPS-1:0] ctrl_request;
   fetch_ctrl_t    [NUM_WARPS-1:0] ctrl_payload;
-  logic           [NUM_WARPS-1:0] trap_request;
-  trap_t          [NUM_WARPS-1:0] trap_payload;
-  logic           [NUM_WARPS-1:0] trap_grant;
-  logic           [NUM_WARPS-1:0] done_request;
-  done_t          [NUM_WARPS-1:0] done_payload;
+
+  // trap records and completions
+  logic           [NUM_WARPS-1:0] trap_raise;
+  trap_cause_e    [NUM_WARPS-1:0] trap_cause;
+  pc_t            [NUM_WARPS-1:0] trap_pc;
+  logic           [NUM_WARPS-1:0] done_ready;
   logic           [NUM_WARPS-1:0] done_grant;
   logic                           done_grant_valid;
   warp_t                          done_grant_warp;
@@ -106,6 +104,7 @@ module gzws_reconv
   logic                           pop_return_valid;
   warp_t                          pop_return_warp;
   stack_word_t                    pop_return_word;
+  logic           [NUM_WARPS-1:0] barrier_wait;
   logic           [NUM_WARPS-1:0] barrier_release;
 
   // branch record stage
@@ -179,8 +178,6 @@ module gzws_reconv
     logic        fetch_load;
     fetch_cmd_e  fetch_cmd_d;
     pc_t         fetch_pc_d;
-    logic        trap_raise;
-    trap_cause_e trap_cause_d;
     logic        start;
     logic        issue;
     logic        merge;
@@ -217,8 +214,8 @@ module gzws_reconv
       fetch_load = 1'b0;
       fetch_cmd_d = FETCH_REDIRECT;
       fetch_pc_d = branch_q[w].target;
-      trap_raise = 1'b0;
-      trap_cause_d = TRAP_ILLEGAL;
+      trap_raise[w] = 1'b0;
+      trap_cause[w] = TRAP_ILLEGAL;
       path_update = 1'b0;
 
       unique case (state_q[w])
@@ -226,7 +223,8 @@ module gzws_reconv
           if (issue) begin
             if (issue_is_illegal) begin
               branch_load = 1'b1;
-              trap_raise  = 1'b1;
+              trap_raise[w] = 1'b1;
+              state_d = WARP_STOP;
             end else if (issue_is_branch) begin
               branch_load = 1'b1;
               taken_load = 1'b1;
@@ -277,8 +275,9 @@ module gzws_reconv
           end else if (branch_q[w].taken_at_rpc && branch_q[w].fall_at_rpc) begin
             state_d = WARP_RUN;
           end else if (branch_q[w].overflow) begin
-            trap_raise   = 1'b1;
-            trap_cause_d = TRAP_STACK_OVERFLOW;
+            trap_raise[w] = 1'b1;
+            trap_cause[w] = TRAP_STACK_OVERFLOW;
+            state_d = WARP_STOP;
           end else if (write_reconv) begin
             state_d = WARP_WRITE_RECONV;
           end else if (write_taken) begin
@@ -377,10 +376,6 @@ module gzws_reconv
         end
       end
 
-      if (trap_raise) begin
-        state_d = WARP_STOP;
-      end
-
       if (start) begin
         state_d = WARP_FETCH;
         top_load = 1'b1;
@@ -435,14 +430,8 @@ module gzws_reconv
     assign ctrl_payload[w].warp = warp_t'(w);
     assign ctrl_payload[w].cmd = (state_q[w] == WARP_STOP) ? FETCH_STOP : fetch_cmd_q[w];
     assign ctrl_payload[w].pc = fetch_pc_q[w];
-    assign trap_request[w] = trap_report_q[w];
-    assign trap_payload[w].cause = trap_cause_q[w];
-    assign trap_payload[w].warp = warp_t'(w);
-    assign trap_payload[w].pc = branch_q[w].pc;
-    assign done_request[w] = state_q[w] == WARP_DONE && !trap_report_q[w];
-    assign done_payload[w].warp = warp_t'(w);
-    assign done_payload[w].workgroup = workgroup_q[w];
-    assign done_payload[w].trapped = trapped_q[w];
+    assign trap_pc[w] = branch_q[w].pc;
+    assign done_ready[w] = state_q[w] == WARP_DONE;
 
     // control state
     always_ff @(posedge clk or negedge rst_n) begin
@@ -452,10 +441,6 @@ module gzws_reconv
         remaining_q[w] <= '0;
         count_q[w] <= '0;
         fetch_cmd_q[w] <= FETCH_START;
-        trap_cause_q[w] <= TRAP_NONE;
-        trap_report_q[w] <= 1'b0;
-        trapped_q[w] <= 1'b0;
-        workgroup_q[w] <= '0;
       end else begin
         state_q[w] <= state_d;
         if (top_load) begin
@@ -467,17 +452,6 @@ module gzws_reconv
         end
         if (fetch_load) begin
           fetch_cmd_q[w] <= fetch_cmd_d;
-        end
-        if (start) begin
-          trap_report_q[w] <= 1'b0;
-          trapped_q[w] <= 1'b0;
-          workgroup_q[w] <= launch_warp_start.workgroup;
-        end else if (trap_raise) begin
-          trap_report_q[w] <= 1'b1;
-          trapped_q[w] <= 1'b1;
-          trap_cause_q[w] <= trap_cause_d;
-        end else if (trap_grant[w]) begin
-          trap_report_q[w] <= 1'b0;
         end
       end
     end
@@ -503,7 +477,8 @@ module gzws_reconv
     assign reconv_sched_ready[w] = state_q[w] == WARP_RUN && top_q[w].active != '0 && !head_at_rpc;
     assign reconv_sched_mask[w] = top_q[w].active;
     assign reconv_sched_count[w] = count_q[w];
-    assign reconv_sched_barrier_wait[w] = state_q[w] == WARP_BARRIER;
+    assign barrier_wait[w] = state_q[w] == WARP_BARRIER;
+    assign reconv_sched_barrier_wait[w] = barrier_wait[w];
     assign reconv_warp_live[w] = state_q[w] != WARP_IDLE;
   end
 
@@ -521,8 +496,8 @@ module gzws_reconv
       .stack_reconv_read_word (pop_return_word)
   );
 
-  // one fetch command, trap report and completion per cycle, each from a register. The grant
-  // outputs a use has no need for are left open.
+  // one fetch command per cycle, from a register, and the warp holds its request until it sees
+  // the command, so the grant outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
   gzws_rr_pick #(
       .NUM_REQUESTS(NUM_WARPS),
@@ -538,36 +513,26 @@ module gzws_reconv
       .pick_valid     (reconv_ibuf_ctrl_valid),
       .pick_payload   (reconv_ibuf_ctrl)
   );
-
-  gzws_rr_pick #(
-      .NUM_REQUESTS(NUM_WARPS),
-      .PAYLOAD_W   ($bits(trap_t))
-  ) u_trap_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .request        (trap_request),
-      .request_payload(trap_payload),
-      .grant          (trap_grant),
-      .grant_valid    (),
-      .grant_index    (),
-      .pick_valid     (reconv_csr_trap_valid),
-      .pick_payload   (reconv_csr_trap)
-  );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  gzws_rr_pick #(
-      .NUM_REQUESTS(NUM_WARPS),
-      .PAYLOAD_W   ($bits(done_t))
-  ) u_done_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .request        (done_request),
-      .request_payload(done_payload),
-      .grant          (done_grant),
-      .grant_valid    (done_grant_valid),
-      .grant_index    (done_grant_warp),
-      .pick_valid     (done_valid),
-      .pick_payload   (done)
+  // trap records and completions
+  gzws_reconv_report u_report (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .launch_warp_start_valid       (launch_warp_start_valid),
+      .launch_warp_start             (launch_warp_start),
+      .reconv_report_trap            (trap_raise),
+      .reconv_report_trap_cause      (trap_cause),
+      .reconv_report_trap_pc         (trap_pc),
+      .reconv_report_done            (done_ready),
+      .report_reconv_done_grant      (done_grant),
+      .report_reconv_done_grant_valid(done_grant_valid),
+      .report_reconv_done_grant_warp (done_grant_warp),
+      .report_reconv_workgroup       (workgroup_q),
+      .done_valid                    (done_valid),
+      .done                          (done),
+      .reconv_csr_trap_valid         (reconv_csr_trap_valid),
+      .reconv_csr_trap               (reconv_csr_trap)
   );
 
   gzws_reconv_barrier u_barrier (
@@ -575,7 +540,7 @@ module gzws_reconv
       .rst_n                        (rst_n),
       .launch_warp_start_valid      (launch_warp_start_valid),
       .launch_warp_start            (launch_warp_start),
-      .reconv_barrier_wait          (reconv_sched_barrier_wait),
+      .reconv_barrier_wait          (barrier_wait),
       .reconv_barrier_workgroup     (workgroup_q),
       .scoreboard_warp_drained      (scoreboard_warp_drained),
       .reconv_barrier_complete_valid(done_grant_valid),
