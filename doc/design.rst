@@ -112,6 +112,52 @@ Units
 Assertions sit in bound checker modules (``gzws_<unit>_checker`` in
 ``dv/checkers``).
 
+Reconvergence
+-------------
+
+The reconvergence unit (``gzws_reconv``) runs one controller per warp. Each
+warp keeps the top of its stack in flops (rpc, active mask and depth), its
+pending branch, the taken bits merged so far and its sub-warp count *k*, which
+is recomputed whenever the active mask changes. The entries below the top
+live in the shared stack RAM. The warps share four resources, each taken by
+one warp per cycle: the stack RAM, the fetch command port, the trap port to
+the CSR block and the warp-done port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``gzws_reconv``
+     - per-warp controllers, branch classification at issue, fetch commands
+   * - ``gzws_reconv_stack``
+     - stack RAM of ``NUM_WARPS`` x ``STACK_DEPTH`` words, one access per cycle
+   * - ``gzws_reconv_merge``
+     - branch records scattered to thread positions and registered
+   * - ``gzws_reconv_report``
+     - trap and completion records per warp, trap and warp-done ports
+   * - ``gzws_reconv_barrier``
+     - arrivals and completions per workgroup, barrier release
+   * - ``gzws_subwarp_count``
+     - sub-warp count of a mask (non-empty rows in variant R, fullest lane
+       column in variant C)
+   * - ``gzws_rr_pick``
+     - round-robin pick over requesters with a registered output
+
+Every shared resource is driven through ``gzws_rr_pick``. Its grant is
+combinational and the granted payload is registered and presented in the next
+cycle, so each of the four outputs comes from a flop. A warp drops a trap or
+completion request in the cycle it is granted. A fetch command request is held
+until the warp sees its own command at the output, and the warp stays out of
+the scheduler's ready set until then, so its buffer has been flushed before
+it issues again. A trapped warp requests its completion only after its trap
+record has been granted, so the trap reaches the CSR block first.
+
+A stack access takes three registered stages: the request in the pick, the
+RAM access, and the read data. The entry read by a pop therefore reaches its
+warp three cycles after the grant. A branch record is merged into its warp's
+taken mask in the cycle after the writeback unit presents it.
+
 Register file
 -------------
 

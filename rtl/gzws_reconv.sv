@@ -92,7 +92,7 @@ module gzws_reconv
   fetch_ctrl_t    [NUM_WARPS-1:0] ctrl_payload;
 
   // trap records and completions
-  logic           [NUM_WARPS-1:0] trap_raise;
+  logic           [NUM_WARPS-1:0] trap_raised;
   trap_cause_e    [NUM_WARPS-1:0] trap_cause;
   pc_t            [NUM_WARPS-1:0] trap_pc;
   logic           [NUM_WARPS-1:0] done_ready;
@@ -178,6 +178,8 @@ module gzws_reconv
     logic        fetch_load;
     fetch_cmd_e  fetch_cmd_d;
     pc_t         fetch_pc_d;
+    logic        trap_raise;
+    trap_cause_e trap_cause_d;
     logic        start;
     logic        issue;
     logic        merge;
@@ -214,8 +216,8 @@ module gzws_reconv
       fetch_load = 1'b0;
       fetch_cmd_d = FETCH_REDIRECT;
       fetch_pc_d = branch_q[w].target;
-      trap_raise[w] = 1'b0;
-      trap_cause[w] = TRAP_ILLEGAL;
+      trap_raise = 1'b0;
+      trap_cause_d = TRAP_ILLEGAL;
       path_update = 1'b0;
 
       unique case (state_q[w])
@@ -223,8 +225,7 @@ module gzws_reconv
           if (issue) begin
             if (issue_is_illegal) begin
               branch_load = 1'b1;
-              trap_raise[w] = 1'b1;
-              state_d = WARP_STOP;
+              trap_raise  = 1'b1;
             end else if (issue_is_branch) begin
               branch_load = 1'b1;
               taken_load = 1'b1;
@@ -275,9 +276,8 @@ module gzws_reconv
           end else if (branch_q[w].taken_at_rpc && branch_q[w].fall_at_rpc) begin
             state_d = WARP_RUN;
           end else if (branch_q[w].overflow) begin
-            trap_raise[w] = 1'b1;
-            trap_cause[w] = TRAP_STACK_OVERFLOW;
-            state_d = WARP_STOP;
+            trap_raise   = 1'b1;
+            trap_cause_d = TRAP_STACK_OVERFLOW;
           end else if (write_reconv) begin
             state_d = WARP_WRITE_RECONV;
           end else if (write_taken) begin
@@ -376,6 +376,10 @@ module gzws_reconv
         end
       end
 
+      if (trap_raise) begin
+        state_d = WARP_STOP;
+      end
+
       if (start) begin
         state_d = WARP_FETCH;
         top_load = 1'b1;
@@ -430,6 +434,8 @@ module gzws_reconv
     assign ctrl_payload[w].warp = warp_t'(w);
     assign ctrl_payload[w].cmd = (state_q[w] == WARP_STOP) ? FETCH_STOP : fetch_cmd_q[w];
     assign ctrl_payload[w].pc = fetch_pc_q[w];
+    assign trap_raised[w] = trap_raise;
+    assign trap_cause[w] = trap_cause_d;
     assign trap_pc[w] = branch_q[w].pc;
     assign done_ready[w] = state_q[w] == WARP_DONE;
 
@@ -521,7 +527,7 @@ module gzws_reconv
       .rst_n                         (rst_n),
       .launch_warp_start_valid       (launch_warp_start_valid),
       .launch_warp_start             (launch_warp_start),
-      .reconv_report_trap            (trap_raise),
+      .reconv_report_trap            (trap_raised),
       .reconv_report_trap_cause      (trap_cause),
       .reconv_report_trap_pc         (trap_pc),
       .reconv_report_done            (done_ready),

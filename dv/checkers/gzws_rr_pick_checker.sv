@@ -29,10 +29,14 @@ module gzws_rr_pick_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant[grant_index]);
 
   // output register
+  logic [PAYLOAD_W-1:0] granted_payload;
+
+  assign granted_payload = request_payload[grant_index];
+
   a_pick_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |=> pick_valid && pick_payload == $past(
-      request_payload[grant_index]
+      granted_payload
   ));
 
   a_pick_idle :
