@@ -434,6 +434,8 @@ module gzws_reconv
     assign ctrl_payload[w].warp = warp_t'(w);
     assign ctrl_payload[w].cmd = (state_q[w] == WARP_STOP) ? FETCH_STOP : fetch_cmd_q[w];
     assign ctrl_payload[w].pc = fetch_pc_q[w];
+
+    // trap and completion requests
     assign trap_raised[w] = trap_raise;
     assign trap_cause[w] = trap_cause_d;
     assign trap_pc[w] = branch_q[w].pc;
