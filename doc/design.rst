@@ -146,8 +146,8 @@ the CSR block and the warp-done port.
 
 Every shared resource is driven through ``gzws_rr_pick``. Its grant is
 combinational and the granted payload is registered and presented in the next
-cycle, so each of the four outputs comes from a flop. A warp drops a trap or
-completion request in the cycle it is granted. A fetch command request is held
+cycle, so each of the four outputs comes from a flop. A trap or completion
+request is cleared by its grant. A fetch command request is held
 until the warp sees its own command at the output, and the warp stays out of
 the scheduler's ready set until then, so its buffer has been flushed before
 it issues again. A trapped warp requests its completion only after its trap
