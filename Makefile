@@ -181,16 +181,18 @@ synth:
 	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
 	done; exit $$status
 
-# layout runs unit by unit at the reduced sizes of syn/gzws_layout.f, in its own work area,
-# and every unit is checked even when another fails
-PNR_UNITS ?= gzws_operand gzws_scheduler gzws_ibuf gzws_launch gzws_csr gzws_former
+# Layout of the whole top at the reduced sizes of syn/gzws_layout.f, in its own work area.
+# PNR_UNITS can name units to lay out alone at those sizes instead, and every unit is
+# checked even when another fails.
+PNR_UNITS ?= gzws_top
 PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
 	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
 
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
-	  area=asap7/gzws_$(BUILD)_layout_$${unit#gzws_}/base; \
+	  suffix=_$${unit#gzws_}; [ "$$suffix" = _top ] && suffix=; \
+	  area=asap7/gzws_$(BUILD)_layout$$suffix/base; \
 	  $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
 	  $(PNR_MAKE) GZWS_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	    RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null; \

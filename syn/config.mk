@@ -33,6 +33,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+# a dense floorplan keeps the banks next to their logic and the clock tree short
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# hold is repaired for the last time after global route, so a small margin covers the
+# difference to the extracted parasitics of the routed design
+export HOLD_SLACK_MARGIN = 10
