@@ -15,6 +15,7 @@ module gzws_ram_1rw #(
   localparam int MACRO_DEPTH = 256;
   localparam int MACRO_WIDTH = 32;
   localparam int MACRO_ADDR_W = 8;
+  // low enough that the 32 x 96 stack RAM of the layout build maps to macros as well
   localparam int FLOP_BITS_MAX = 2048;
   localparam int SLICES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
