@@ -21,6 +21,8 @@ module tb_gzws_top;
   localparam logic [CSR_ADDR_W-1:0] CSR_UNMAPPED = 12'hFFC;
   localparam logic [31:0] ID_VALUE = 32'h475A_5753;
   localparam int LSU = 3;
+  // byte address bits of one word per thread of a warp
+  localparam int WARP_ADDRESS_BITS = $clog2(WARP_WIDTH) + 2;
 
   logic clk;
   // the testbench samples reset at the clock to check outputs in reset
@@ -630,6 +632,90 @@ module tb_gzws_top;
     end
   endfunction
 
+  // Each branch diverges with both paths pushed, so the stack grows by two entries a
+  // branch and overflows at every STACK_DEPTH. Thread k leaves at branch k.
+  function automatic void overflow_lines(ref string lines[$]);
+    int branches;
+    branches = STACK_DEPTH / 2 + 1 > 10 ? STACK_DEPTH / 2 + 1 : 10;
+    lines = '{".threads 32", ".init r1 tid"};
+    for (int level = 0; level < branches; level++)
+    lines.push_back($sformatf("  beqi r1, %0d, away, j%0d", level, level));
+    for (int level = branches - 1; level > 0; level--)
+    lines.push_back($sformatf("j%0d: nop", level));
+    lines.push_back("j0: exit");
+    lines.push_back("away: exit");
+  endfunction
+
+  // one thread leaves at each level, so the stack holds levels + 1 entries, then unwinds
+  function automatic void nest_lines(int levels, ref string lines[$]);
+    lines = '{
+        ".warps 2",
+        ".init r0 gtid",
+        ".init r3 tid",
+        ".knob alu_latency_max 10",
+        $sformatf(".knob min_stack_depth %0d", levels + 1),
+        "  shli r11, r0, 4",
+        "  addi r11, r11, 0x100000",
+        "  movi r10, 0"
+    };
+    for (int level = 0; level < levels; level++) begin
+      lines.push_back($sformatf("  beqi r3, %0d, end%0d, end%0d", level, level, level));
+      lines.push_back($sformatf("  addi r10, r10, %0d", level + 1));
+    end
+    lines.push_back("  sw r10, r11, 0");
+    for (int level = levels - 1; level >= 0; level--)
+    lines.push_back($sformatf("end%0d: xori r10, r10, %0d", level, 256 << (level % 8)));
+    lines.push_back("  sw r10, r11, 4");
+    lines.push_back("  exit");
+  endfunction
+
+  // Two workgroups whose upper halves exit before the first barrier, and a second barrier
+  // after the odd threads of warp 1 of each group have exited. Each staying warp reads the
+  // slow stores of its partner (warp ^ 1) after each barrier.
+  function automatic void barrier_lines(ref string lines[$]);
+    int group;
+    int partner;
+    group = NUM_WARPS >= 8 ? 8 : 4;
+    partner = 1 << WARP_ADDRESS_BITS;
+    lines = '{
+        $sformatf(".warps %0d", 2 * group),
+        $sformatf(".wgsize %0d", group),
+        ".init r0 gtid",
+        ".init r1 warp",
+        ".init r2 rand",
+        ".init r3 tid",
+        ".knob lsu_latency_min 40",
+        ".knob lsu_latency_max 200",
+        "  shli r6, r0, 4",
+        "  addi r6, r6, 0x100000",
+        $sformatf("  shli r7, r1, %0d", WARP_ADDRESS_BITS),
+        "  shli r8, r3, 2",
+        "  add r7, r7, r8",
+        "  addi r7, r7, 0x300000",
+        $sformatf("  andi r4, r1, %0d", group - 1),
+        $sformatf("  blti r4, %0d, stay, stay", group / 2),
+        "  sw r2, r6, 0",
+        "  exit",
+        "stay: mullo r10, r2, r1",
+        "  sw r10, r7, 0",
+        "  bar",
+        $sformatf("  xori r11, r7, %0d", partner),
+        "  lw r12, r11, 0",
+        "  sw r12, r6, 4",
+        "  bnei r4, 1, keep, keep",
+        "  andi r5, r3, 1",
+        "  beqi r5, 0, keep, keep",
+        "  exit",
+        "keep: add r13, r12, r3",
+        "  sw r13, r7, 0x20000",
+        "  bar",
+        $sformatf("  xori r14, r7, %0d", partner),
+        "  lw r15, r14, 0x20000",
+        "  sw r15, r6, 8",
+        "  exit"
+    };
+  endfunction
+
   // small kernels of the directed tests
   function automatic void kernel_lines(string name, ref string lines[$]);
     lines.delete();
@@ -637,7 +723,7 @@ module tb_gzws_top;
       "basic": begin
         lines = '{
             ".warps 3",
-            ".threads_list 64 20 1",
+            $sformatf(".threads_list %0d 20 1", WARP_WIDTH),
             ".init r1 tid",
             ".init r2 warp",
             "  movi r3, 0x100",
@@ -646,7 +732,7 @@ module tb_gzws_top;
             "  popc r6, r5",
             "  shli r7, r1, 2",
             "  add r7, r7, r3",
-            "  shli r8, r2, 8",
+            $sformatf("  shli r8, r2, %0d", WARP_ADDRESS_BITS),
             "  add r7, r7, r8",
             "  sw r6, r7, 0",
             "  lw r9, r7, 0",
@@ -672,7 +758,7 @@ module tb_gzws_top;
             "done: shli r6, r2, 2",
             "  sw r3, r6, 0x2000",
             "  bar",
-            "  xori r9, r2, 64",
+            $sformatf("  xori r9, r2, %0d", WARP_WIDTH),
             "  shli r9, r9, 2",
             "  lw r7, r9, 0x2000",
             "  add r8, r7, r7",
@@ -697,33 +783,9 @@ module tb_gzws_top;
       "illegal": begin
         lines = '{".threads 8", ".init r1 tid", "  addi r2, r1, 1", "  raw unit=4 op=9", "  exit"};
       end
-      "overflow": begin
-        lines = '{
-            ".threads 32",
-            ".init r1 tid",
-            "  beqi r1, 0, away, j0",
-            "  beqi r1, 1, away, j1",
-            "  beqi r1, 2, away, j2",
-            "  beqi r1, 3, away, j3",
-            "  beqi r1, 4, away, j4",
-            "  beqi r1, 5, away, j5",
-            "  beqi r1, 6, away, j6",
-            "  beqi r1, 7, away, j7",
-            "  beqi r1, 8, away, j8",
-            "  beqi r1, 9, away, j9",
-            "j9: nop",
-            "j8: nop",
-            "j7: nop",
-            "j6: nop",
-            "j5: nop",
-            "j4: nop",
-            "j3: nop",
-            "j2: nop",
-            "j1: nop",
-            "j0: exit",
-            "away: exit"
-        };
-      end
+      "overflow": overflow_lines(lines);
+      "nest_full": nest_lines(STACK_DEPTH - 1, lines);
+      "barrier_exited": barrier_lines(lines);
       default: ;
     endcase
   endfunction
@@ -1149,6 +1211,9 @@ module tb_gzws_top;
       end
       "basic": run_named("basic");
       "branchy": run_named("branchy");
+      "nest_full": run_named("nest_full");
+      "stack_overflow": run_named("overflow");
+      "barrier_exited": run_named("barrier_exited");
       "err_dead_warp": test_err_dead_warp();
       "err_no_entry": test_err_no_entry();
       "err_idle_record": test_err_idle_record();
