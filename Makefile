@@ -166,6 +166,11 @@ perf-groups:
 	  done; \
 	done; exit $$status
 
+# every point of dv/tests/sweep.list on its variants, outside CI; SWEEP_POINTS picks points
+.PHONY: sweep
+sweep:
+	@SIM_JOBS=$(SIM_JOBS) SWEEP_POINTS="$(SWEEP_POINTS)" scripts/sweep.sh dv/tests/sweep.list
+
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn

@@ -1,0 +1,140 @@
+#!/usr/bin/env bash
+# usage: sweep.sh [LIST]
+# SWEEP_POINTS limits the run to the named points, SIM_JOBS sets the parallel builds and runs
+set -uo pipefail
+
+list=${1:-dv/tests/sweep.list}
+jobs=${SIM_JOBS:-2}
+known_list=dv/tests/known_failing.list
+macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
+start=$(date +%s)
+
+[ -f "$list" ] || { echo "missing $list"; exit 1; }
+
+# test sets first, then points
+declare -A sets
+points=()
+while read -r first rest; do
+  case $first in
+    '' | '#'*) ;;
+    set) sets[${rest%% *}]=${rest#* } ;;
+    *) points+=("$first $rest") ;;
+  esac
+done < "$list"
+
+builds=()
+runs=()
+declare -A point_keys
+for point in "${points[@]}"; do
+  read -ra fields <<< "$point"
+  name=${fields[0]}
+  variants=${fields[1]}
+  if [ -n "${SWEEP_POINTS:-}" ] && [[ " $SWEEP_POINTS " != *" $name "* ]]; then continue; fi
+  if [ "${#fields[@]}" -lt 11 ]; then
+    echo "sweep point $name: expected variants, eight sizes and tests"
+    exit 1
+  fi
+  defines=""
+  for index in "${!macros[@]}"; do
+    defines+=" +define+GZWS_${macros[$index]}=${fields[$((index + 2))]}"
+  done
+  tests=()
+  for item in "${fields[@]:10}"; do
+    if [[ $item == @* ]]; then
+      [ -n "${sets[${item#@}]:-}" ] || { echo "sweep point $name: no set ${item#@}"; exit 1; }
+      read -ra members <<< "${sets[${item#@}]}"
+      tests+=("${members[@]}")
+    else
+      tests+=("$item")
+    fi
+  done
+  for variant in $(echo "$variants" | grep -o .); do
+    [[ $variant == [rc] ]] || { echo "sweep point $name: variant $variant is not r or c"; exit 1; }
+    value=0
+    [ "$variant" = c ] && value=1
+    builds+=("$variant|sweep-$name|$defines +define+GZWS_VARIANT=$value")
+    keys=""
+    for test in "${tests[@]}"; do
+      seed=${test#*:}
+      [ "$seed" = "$test" ] && seed=1
+      test=${test%%:*}
+      key=sweep/$name-$variant/${test#kernel/}
+      runs+=("$key|$test|build/sim/top-$variant-sweep-$name|$seed")
+      keys+=" $key"
+    done
+    point_keys[$name-$variant]=$keys
+  done
+done
+[ "${#builds[@]}" -gt 0 ] || { echo "no sweep point selected"; exit 1; }
+
+# a build is kept when its defines are the same and no compiled source is newer
+build_one() {
+  IFS='|' read -r variant sim_name defines <<< "$1"
+  out=build/sim/top-$variant-$sim_name
+  if [ "$(cat "$out/built" 2> /dev/null)" = ok ] && [ "$(cat "$out/sweep_defines" 2> /dev/null)" = "$defines" ] &&
+    [ -z "$(find rtl dv/checkers dv/model dv/tb scripts/sim_build.sh -newer "$out/built" -type f)" ]; then
+    echo "kept $out"
+    return
+  fi
+  SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
+  echo "$defines" > "$out/sweep_defines"
+  echo "built $out: $(cat "$out/built")"
+}
+
+run_one() {
+  IFS='|' read -r key test sim_dir seed <<< "$1"
+  mkdir -p "build/test/$(dirname "$key")"
+  scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
+}
+export -f build_one run_one
+
+printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
+built=$(date +%s)
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+reason_of() {
+  [ -f "$known_list" ] && awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' "$known_list"
+}
+
+# one line per point and variant, then the total
+status=0
+passed_points=0
+total_passed=0
+total_failed=0
+total_known=0
+echo
+for point in $(printf '%s\n' "${!point_keys[@]}" | sort); do
+  passed=0
+  failed=0
+  known=0
+  notes=""
+  for key in ${point_keys[$point]}; do
+    result=$(cat "build/test/$key.result" 2> /dev/null || echo not-run)
+    if reason=$(reason_of "$key"); then
+      if [ "$result" = pass ]; then
+        passed=$((passed + 1))
+        notes+=" ${key##*/} passes but is listed as known failing;"
+      else
+        known=$((known + 1))
+        notes+=" ${key##*/} $result (known: $reason);"
+      fi
+    elif [ "$result" = pass ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+      notes+=" ${key##*/} $result, see build/test/$key.log;"
+    fi
+  done
+  verdict=pass
+  [ "$failed" -gt 0 ] && verdict=FAIL && status=1
+  [ "$verdict" = pass ] && passed_points=$((passed_points + 1))
+  total_passed=$((total_passed + passed))
+  total_failed=$((total_failed + failed))
+  total_known=$((total_known + known))
+  printf '%-14s %-4s %2d passed, %d failed, %d known failing.%s\n' "$point" "$verdict" "$passed" "$failed" "$known" "${notes%;}"
+done
+end=$(date +%s)
+echo
+echo "$passed_points of ${#point_keys[@]} builds pass; $total_passed runs passed, $total_failed failed, $total_known known failing"
+echo "builds $((built - start)) s, runs $((end - built)) s, $jobs jobs"
+exit $status
