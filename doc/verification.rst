@@ -314,6 +314,25 @@ random choice in the testbench. Every test ends with the line ``PASS``, or with
        beat must be held one cycle and then taken
    * - ``reset_traffic``
      - a reset in mid-kernel, then the kernel runs again and must complete correctly
+   * - ``nest_full``
+     - two full warps nest to exactly ``STACK_DEPTH`` entries, one thread leaving
+       at each level, then unwind join by join
+   * - ``stack_overflow``
+     - 32 threads diverge with both paths pushed at every branch until the stack
+       overflows, and the trap record must match the model
+   * - ``barrier_exited``
+     - two workgroups of eight warps (four where ``NUM_WARPS`` is below 8) whose
+       upper halves exit before the first barrier, a second barrier after the
+       odd threads of warp 1 have exited, and each staying warp reading its
+       partner's slow stores after each barrier
+
+The built-in kernels are written out by the testbench from the sizes of
+``gzws_pkg``, so they run at every build. Thread counts and the address stride
+of a warp follow ``WARP_WIDTH``, the overflow kernel has ``STACK_DEPTH`` / 2 + 1
+branches (at least ten), ``nest_full`` has ``STACK_DEPTH`` - 1, and every
+built-in kernel keeps to registers ``r0`` to ``r15``. At the shipped sizes
+``basic``, ``branchy`` and the overflow kernel of ``csr_trap`` are the same
+instruction lists as before they were scaled.
 
 Each protocol-error test checks that the transfer is dropped, that exactly the
 expected ``ERROR`` bit is set, that ``irq`` is raised, and that writing the bit
@@ -400,6 +419,10 @@ Kernels
        can; a register beat may wait at most 64 cycles (DR24)
    * - ``random_dense``, ``random_mixed``, ``random_slow_units``, ``random_reset``
      - random code on fixed seeds, dense bank traffic, slow units, reset
+   * - ``random_sixteen``
+     - random code over every unit with nested divergence and loops on
+       registers ``r0`` to ``r15``, in eight launches of 1, 16, 7, 20, 32 and
+       then ``WARP_WIDTH`` threads, so it runs at every size of the sweep
    * - ``perf_issue_full``, ``perf_issue_row``, ``perf_slot_use``
      - the three performance figures of the specification
    * - ``perf_issue_scattered``
@@ -592,14 +615,161 @@ can run on. No listed test uses it.
 Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench reads
 every size from ``gzws_pkg``, so the same sources run on both builds.
 
-Planned tests
-~~~~~~~~~~~~~
+Parameter sweep
+~~~~~~~~~~~~~~~
 
-* The parameter sweep: ROWS = 1 (``WARP_WIDTH`` = ``NUM_LANES`` = 32), ROWS = 16
-  and two banks per lane (where the issue rate is bounded at 0.67 and is
-  reported, not checked). Fetch-group sizes 1, 2, 4 and 16 on build C are run
-  by ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
-  ``perf_issue_scattered`` and ``perf_group_move`` at each size.
+``make sweep`` builds the top-level testbench at the points of
+``dv/tests/sweep.list`` and runs each point's tests on each variant named for
+it. It is run outside CI. Each point is a build of its own
+(``build/sim/top-VARIANT-sweep-NAME``), made by ``scripts/sim_build.sh`` with
+the sizes given as ``GZWS_*`` defines in place of those of the file list. A run
+is keyed ``sweep/NAME-VARIANT/TEST``, and its log and result are kept under
+``build/test`` with that key. The target ends with one line per point and
+variant (``pass`` or ``FAIL``, with the failing runs and their logs), a total,
+and the build and run times, and it fails when any run fails that
+``dv/tests/known_failing.list`` does not name by its key. ``SWEEP_POINTS``
+limits a run to the points named, and a build whose sizes and compiled sources
+have not changed is kept.
+
+The points together reach both ends of every range on both variants, in the
+points ``min`` and ``max``, and the corner shapes below. ROWS is
+``WARP_WIDTH`` / ``NUM_LANES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Variants
+     - Warps
+     - Width
+     - Lanes
+     - ROWS
+     - Banks
+     - Collectors
+     - Registers
+     - Stack
+     - Group
+     - Shape
+   * - ``min``
+     - R, C
+     - 4
+     - 32
+     - 8
+     - 4
+     - 2
+     - 2
+     - 16
+     - 8
+     - 1
+     - every size at the bottom of its range
+   * - ``max``
+     - R, C
+     - 32
+     - 128
+     - 32
+     - 4
+     - 8
+     - 8
+     - 128
+     - 32
+     - 32
+     - every size at the top of its range, the largest practical build
+   * - ``one_row``
+     - R, C
+     - 8
+     - 32
+     - 32
+     - 1
+     - 4
+     - 4
+     - 32
+     - 16
+     - 8
+     - one row per warp (DR11), one fetch group
+   * - ``sixteen_rows``
+     - R, C
+     - 16
+     - 128
+     - 8
+     - 16
+     - 8
+     - 2
+     - 64
+     - 16
+     - 4
+     - sixteen rows (DR2) on two collectors
+   * - ``odd_sizes``
+     - C
+     - 12
+     - 64
+     - 16
+     - 4
+     - 4
+     - 3
+     - 64
+     - 16
+     - 5
+     - warp and collector counts that are not powers of two, and a last fetch
+       group of two
+   * - ``two_banks``
+     - R
+     - 16
+     - 64
+     - 16
+     - 4
+     - 2
+     - 8
+     - 128
+     - 32
+     - 2
+     - two banks with eight collectors, where the issue rate is reported
+       (DR14)
+   * - ``eight_rows``
+     - C
+     - 8
+     - 64
+     - 8
+     - 8
+     - 8
+     - 4
+     - 16
+     - 8
+     - 1
+     - 16 registers over eight banks, two words per bank, warp and row
+   * - ``wide_lanes``
+     - R
+     - 4
+     - 64
+     - 32
+     - 2
+     - 2
+     - 6
+     - 128
+     - 32
+     - 4
+     - 32 lanes with two rows
+
+Every point runs ``lint`` (Verilator -Wall with the waivers of
+``rtl/gzws_lint.vlt``, and slang, on the point's file list, as ``make lint``
+does for the shipped builds), ``basic``, ``branchy`` (seed 7), ``nest_full``,
+``stack_overflow``, ``barrier_exited``, ``random_sixteen`` (seed 23),
+``reset_alone``, ``reset_first_cycle`` and ``reset_traffic`` (seed 5). The
+points with 64 or more registers and warps of 64 or more threads also run
+``loop_divergent_exit`` (seed 11) and ``if_else`` (seed 7), and those of them
+with eight or more warps ``random_mixed`` (seed 23), because these kernels name
+``r60`` to ``r63``, launch 64-thread warps, and ``random_mixed`` puts its eight
+launches in one workgroup. ``two_banks`` also runs ``perf_issue_full`` (seed 28)
+and ``perf_issue_row`` (seed 29) and prints their issue rates, which two
+single-port banks bound at 0.67 for a two-source stream, so the 0.9 target of
+the specification does not apply there. ``sm3_hash`` is not run in the sweep,
+because its fixtures hold 128 messages (two warps only at ``WARP_WIDTH`` = 64),
+it names ``r0`` to ``r49``, and one run takes about nine minutes of processor
+time. Only four points are built for both variants, because one build takes
+5 to 12 minutes of processor time.
+
+Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
+``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
+``perf_issue_scattered`` and ``perf_group_move`` at each size.
 
 Formal proofs
 -------------

@@ -81,10 +81,24 @@ build_one() {
   echo "built $out: $(cat "$out/built")"
 }
 
+# lint runs Verilator -Wall and slang on the point's file list, as make lint does
 run_one() {
   IFS='|' read -r key test sim_dir seed <<< "$1"
   mkdir -p "build/test/$(dirname "$key")"
-  scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
+  if [ "$test" != lint ]; then
+    scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
+    return
+  fi
+  if [ ! -f "$sim_dir/files.f" ]; then
+    echo "missing $sim_dir/files.f" > "build/test/$key.log"
+    echo fail > "build/test/$key.result"
+  elif verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f "$sim_dir/files.f" --top-module gzws_top \
+    > "build/test/$key.log" 2>&1 &&
+    slang -q -f "$sim_dir/files.f" --top gzws_top -Werror >> "build/test/$key.log" 2>&1; then
+    echo pass > "build/test/$key.result"
+  else
+    echo fail > "build/test/$key.result"
+  fi
 }
 export -f build_one run_one
 
@@ -132,6 +146,9 @@ for point in $(printf '%s\n' "${!point_keys[@]}" | sort); do
   total_failed=$((total_failed + failed))
   total_known=$((total_known + known))
   printf '%-14s %-4s %2d passed, %d failed, %d known failing.%s\n' "$point" "$verdict" "$passed" "$failed" "$known" "${notes%;}"
+  for key in ${point_keys[$point]}; do
+    sed -n "s|^FIGURE \(issue_rate\)|  ${key##*/}: \1|p" "build/test/$key.log" 2> /dev/null
+  done
 done
 end=$(date +%s)
 echo
