@@ -23,7 +23,6 @@ while read -r first rest; do
 done < "$list"
 
 builds=()
-runs=()
 declare -A point_keys
 for point in "${points[@]}"; do
   read -ra fields <<< "$point"
@@ -52,38 +51,43 @@ for point in "${points[@]}"; do
     [[ $variant == [rc] ]] || { echo "sweep point $name: variant $variant is not r or c"; exit 1; }
     value=0
     [ "$variant" = c ] && value=1
-    builds+=("$variant|sweep-$name|$defines +define+GZWS_VARIANT=$value")
     keys=""
+    runs=""
     for test in "${tests[@]}"; do
       seed=${test#*:}
       [ "$seed" = "$test" ] && seed=1
       test=${test%%:*}
       key=sweep/$name-$variant/${test#kernel/}
-      runs+=("$key|$test|build/sim/top-$variant-sweep-$name|$seed")
+      runs+=" $key,$test,build/sim/top-$variant-sweep-$name,$seed"
       keys+=" $key"
     done
+    builds+=("$variant|sweep-$name|$defines +define+GZWS_VARIANT=$value|$runs")
     point_keys[$name-$variant]=$keys
   done
 done
 [ "${#builds[@]}" -gt 0 ] || { echo "no sweep point selected"; exit 1; }
 
-# a build is kept when its defines are the same and no compiled source is newer
+# A build is kept when its defines are the same and no compiled source is newer. Each
+# job builds one point and variant and then runs its tests, so runs overlap other builds.
 build_one() {
-  IFS='|' read -r variant sim_name defines <<< "$1"
+  IFS='|' read -r variant sim_name defines runs <<< "$1"
   out=build/sim/top-$variant-$sim_name
   if [ "$(cat "$out/built" 2> /dev/null)" = ok ] && [ "$(cat "$out/sweep_defines" 2> /dev/null)" = "$defines" ] &&
     [ -z "$(find rtl dv/checkers dv/model dv/tb scripts/sim_build.sh -newer "$out/built" -type f)" ]; then
     echo "kept $out"
-    return
+  else
+    SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
+    echo "$defines" > "$out/sweep_defines"
+    echo "built $out: $(cat "$out/built")"
   fi
-  SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
-  echo "$defines" > "$out/sweep_defines"
-  echo "built $out: $(cat "$out/built")"
+  for run in $runs; do
+    run_one "$run"
+  done
 }
 
 # lint runs Verilator -Wall and slang on the point's file list, as make lint does
 run_one() {
-  IFS='|' read -r key test sim_dir seed <<< "$1"
+  IFS=',' read -r key test sim_dir seed <<< "$1"
   mkdir -p "build/test/$(dirname "$key")"
   if [ "$test" != lint ]; then
     scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
@@ -103,8 +107,6 @@ run_one() {
 export -f build_one run_one
 
 printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
-built=$(date +%s)
-printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 reason_of() {
   [ -f "$known_list" ] && awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' "$known_list"
@@ -153,5 +155,5 @@ done
 end=$(date +%s)
 echo
 echo "$passed_points of ${#point_keys[@]} builds pass; $total_passed runs passed, $total_failed failed, $total_known known failing"
-echo "builds $((built - start)) s, runs $((end - built)) s, $jobs jobs"
+echo "$((end - start)) s on $jobs jobs"
 exit $status
