@@ -167,9 +167,11 @@ perf-groups:
 	done; exit $$status
 
 # every point of dv/tests/sweep.list on its variants, outside CI; SWEEP_POINTS picks points
+SWEEP_JOBS ?= 2
+
 .PHONY: sweep
 sweep:
-	@SIM_JOBS=$(SIM_JOBS) SWEEP_POINTS="$(SWEEP_POINTS)" scripts/sweep.sh dv/tests/sweep.list
+	@SIM_JOBS=$(SWEEP_JOBS) SWEEP_POINTS="$(SWEEP_POINTS)" scripts/sweep.sh dv/tests/sweep.list
 
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \

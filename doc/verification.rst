@@ -627,9 +627,10 @@ is keyed ``sweep/NAME-VARIANT/TEST``, and its log and result are kept under
 ``build/test`` with that key. The target ends with one line per point and
 variant (``pass`` or ``FAIL``, with the failing runs and their logs), a total,
 and the build and run times, and it fails when any run fails that
-``dv/tests/known_failing.list`` does not name by its key. ``SWEEP_POINTS``
-limits a run to the points named, and a build whose sizes and compiled sources
-have not changed is kept.
+``dv/tests/known_failing.list`` does not name by its key. ``SWEEP_JOBS``
+builds (2 by default) run side by side, each followed by its point's runs.
+``SWEEP_POINTS`` limits a run to the points named, and a build whose sizes and
+compiled sources have not changed is kept.
 
 The points together reach both ends of every range on both variants, in the
 points ``min`` and ``max``, and the corner shapes below. ROWS is
