@@ -12,6 +12,8 @@ defines=("$@")
 out=build/gate
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 cell_models=("$cells"/asap7sc7p5t_*_RVT_*.v)
+# verilator runs the library's flop tables as blocking updates, so a flop can take its upstream flop's new value
+verilator_cell_models=(syn/gzws_gate_cells.v "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v)
 mkdir -p "$out"
 
 [ -f "$netlist" ] || { echo "gate: missing netlist $netlist"; exit 1; }
@@ -23,7 +25,7 @@ if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
   --timescale 1ns/10ps --x-assign unique --x-initial unique --build-jobs 1 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module tb_gzws_top --Mdir "$out/top" -o sim "${defines[@]}" \
-  rtl/gzws_pkg.sv "$netlist" "${cell_models[@]}" syn/fakeram7_256x32.sv \
+  rtl/gzws_pkg.sv "$netlist" "${verilator_cell_models[@]}" syn/fakeram7_256x32.sv \
   dv/model/gzws_ref_model.sv dv/tb/gzws_tb_pkg.sv dv/tb/tb_gzws_top.sv > "$out/top_build.log" 2>&1; then
   echo "gate: verilator build failed, see $out/top_build.log"
   exit 1
