@@ -203,8 +203,13 @@ GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
 GATE_KERNEL ?= nodest_before_branch
 GATE_SEED ?= 6
 
-gate:
-	@test -f $(GATE_NETLIST) || $(PNR_MAKE) synth
+# The flow follows the source files but not the defines, so a change of the sizes or of a
+# file list synthesizes the netlist afresh.
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/gzws_layout.f syn/config.mk syn/gzws_ram_1rw.sv
+	@$(PNR_MAKE) clean_synth
+	@$(PNR_MAKE) synth
+
+gate: $(GATE_NETLIST)
 	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
 	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
 
