@@ -200,8 +200,8 @@ pnr:
 
 # gate-level check of the layout build's synthesized netlist, outside CI
 GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
-GATE_KERNEL ?= nodest_before_branch
-GATE_SEED ?= 6
+GATE_KERNEL ?= random_sixteen
+GATE_SEED ?= 1
 
 # The flow follows the source files but not the defines, so a change of the sizes or of a
 # file list synthesizes the netlist afresh.
