@@ -1,16 +1,15 @@
 [tasks]
-bounded
+prove
 cover
 
 [options]
-bounded: mode bmc
-bounded: depth 22
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 22
 
 [engines]
-bounded: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_ram_1rw_tracked.sv gzws_reconv_stack.sv gzws_reconv_barrier.sv gzws_reconv.sv gzws_reconv_mask_checker.sv gzws_reconv_formal.sv --top gzws_reconv_formal

@@ -146,6 +146,160 @@ module gzws_reconv_formal
     end
   end
 
+  // invariants that make the proof inductive
+  localparam logic [STATE_W-1:0] StateRun = 4'd1;
+  localparam logic [STATE_W-1:0] StateResolve = 4'd3;
+  localparam logic [STATE_W-1:0] StateWriteReconv = 4'd4;
+  localparam logic [STATE_W-1:0] StateWriteTaken = 4'd5;
+  localparam logic [STATE_W-1:0] StatePop = 4'd6;
+  localparam logic [STATE_W-1:0] StatePopWait = 4'd7;
+  localparam logic [STATE_W-1:0] StateDone = 4'd12;
+
+  function automatic logic [DEPTH_W:0] grown_depth(logic [DEPTH_W-1:0] depth, logic same_rpc,
+                                                   logic taken_at_rpc, logic fall_at_rpc);
+    return (DEPTH_W + 1)'(depth) + (DEPTH_W + 1)'(!taken_at_rpc) + (DEPTH_W + 1)'(!fall_at_rpc) -
+        (DEPTH_W + 1)'(same_rpc);
+  endfunction
+
+  function automatic logic [STACK_RAM_ADDR_W-1:0] level_address(warp_t warp,
+                                                                logic [DEPTH_W-1:0] level);
+    return STACK_RAM_ADDR_W'(warp) * STACK_RAM_ADDR_W'(STACK_DEPTH) + STACK_RAM_ADDR_W'(level) -
+        1'b1;
+  endfunction
+
+  logic  [NUM_WARPS-1:0] read_issued;
+  logic  [NUM_WARPS-1:0] read_returning;
+  logic  [NUM_WARPS-1:0] read_returned;
+  logic                  tracked_write;
+  logic                  watch_diverged;
+  logic                  watch_armed;
+  mask_t                 watch_mask;
+  logic  [  DEPTH_W-1:0] watch_depth;
+  logic  [  STATE_W-1:0] watch_state;
+
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      read_issued[warp] = u_reconv.u_stack.ram_enable_q && !u_reconv.u_stack.ram_write_q &&
+          u_reconv.u_stack.ram_warp_q == warp_t'(warp);
+      read_returning[warp] = u_reconv.u_stack.read_valid_q &&
+          u_reconv.u_stack.read_warp_q == warp_t'(warp);
+      read_returned[warp] = u_reconv.u_stack.return_valid_q &&
+          u_reconv.u_stack.return_warp_q == warp_t'(warp);
+    end
+    tracked_write = u_reconv.u_stack.ram_enable_q && u_reconv.u_stack.ram_write_q &&
+        u_reconv.u_stack.ram_address_q == watch_address;
+    watch_diverged = u_reconv.u_reconv_mask_checker.diverged_q[watch_warp_q][watch_level_q];
+    watch_armed = u_reconv.u_reconv_mask_checker.armed_q[watch_warp_q][watch_level_q];
+    watch_mask = u_reconv.u_reconv_mask_checker.diverged_mask_q[watch_warp_q][watch_level_q];
+    watch_depth = u_reconv.top_q[watch_warp_q].depth;
+    watch_state = u_reconv.state_q[watch_warp_q];
+  end
+
+  // every warp: state, depth, pending branch and its stack accesses
+  for (genvar warp = 0; warp < NUM_WARPS; warp++) begin : g_warp_lemmas
+    always_comb begin
+      if (rst_n) begin
+        automatic logic [STATE_W-1:0] state = u_reconv.state_q[warp];
+        automatic logic [DEPTH_W-1:0] depth = u_reconv.top_q[warp].depth;
+        automatic logic same_rpc = u_reconv.branch_q[warp].same_rpc;
+        automatic logic taken_at_rpc = u_reconv.branch_q[warp].taken_at_rpc;
+        automatic logic fall_at_rpc = u_reconv.branch_q[warp].fall_at_rpc;
+        automatic logic write_taken = !taken_at_rpc && !fall_at_rpc;
+        automatic logic [DEPTH_W:0] grown = grown_depth(depth, same_rpc, taken_at_rpc, fall_at_rpc);
+
+        l_state : assert (state <= StateDone);
+        if (state != StateIdle) begin
+          l_depth : assert (depth >= DEPTH_W'(1) && depth <= DEPTH_W'(STACK_DEPTH));
+          l_exited :
+          assert (u_reconv.u_reconv_mask_checker.exited_q[warp] == u_reconv.exited_q[warp]);
+        end
+        if (state >= StateBranch && state <= StateWriteTaken) begin
+          l_overflow :
+          assert (u_reconv.branch_q[warp].overflow ==
+                  ((!taken_at_rpc || !fall_at_rpc) && grown > (DEPTH_W + 1)'(STACK_DEPTH)));
+        end
+        if (state == StateWriteReconv) begin
+          l_write_reconv :
+          assert (!same_rpc && !(taken_at_rpc && fall_at_rpc) && !u_reconv.branch_q[warp].overflow);
+        end
+        if (state == StateWriteTaken) begin
+          l_write_taken : assert (write_taken && !u_reconv.branch_q[warp].overflow);
+        end
+        if (state == StatePop || state == StatePopWait) begin
+          l_pop_depth : assert (depth >= DEPTH_W'(2));
+        end
+
+        // one stack read at most per warp, only while it waits for it
+        l_read_one :
+        assert (int'(read_issued[warp]) + int'(read_returning[warp]) + int'(read_returned[warp]) <=
+                1);
+        if (read_issued[warp] || read_returning[warp] || read_returned[warp]) begin
+          l_read_state : assert (state == StatePopWait);
+        end
+        if (read_issued[warp]) begin
+          l_read_address :
+          assert (u_reconv.u_stack.ram_address_q == level_address(warp_t'(warp), depth - 1'b1));
+        end
+      end
+    end
+  end
+
+  // a write never reaches the region of another warp
+  always_comb begin
+    if (rst_n) begin
+      if (u_reconv.u_stack.ram_enable_q) begin
+        l_write_region :
+        assert (u_reconv.u_stack.ram_address_q >= level_address(
+            u_reconv.u_stack.ram_warp_q, 1
+        ) && u_reconv.u_stack.ram_address_q <= level_address(
+            u_reconv.u_stack.ram_warp_q, DEPTH_W'(STACK_DEPTH)
+        ));
+      end
+    end
+  end
+
+  // the watched level against its shadow mask in the checker
+  always_comb begin
+    if (rst_n) begin
+      if (watch_diverged && !watch_armed) begin
+        l_diverged_depth :
+        assert (watch_depth > watch_level_q ||
+                ((watch_state == StateWriteReconv || watch_state == StateWriteTaken) &&
+                 watch_depth == watch_level_q));
+      end
+      if (watch_diverged && !watch_armed && watch_depth == watch_level_q) begin
+        l_diverged_branch : assert (!u_reconv.branch_q[watch_warp_q].same_rpc);
+      end
+      if (watch_diverged && watch_state == StateWriteReconv && watch_depth == watch_level_q) begin
+        l_diverged_top :
+        assert (u_reconv.u_reconv_mask_checker.entered_q[watch_warp_q] &&
+                u_reconv.top_q[watch_warp_q].active == watch_mask);
+      end
+      if (watch_state == StateWriteReconv && watch_depth == watch_level_q &&
+          u_reconv.u_reconv_mask_checker.entered_q[watch_warp_q]) begin
+        l_diverged_seen : assert (watch_diverged);
+      end
+      if (watch_armed) begin
+        l_armed : assert (watch_diverged && watch_depth >= watch_level_q && !tracked_write);
+      end
+      if (watch_diverged && tracked_write) begin
+        l_tracked_write : assert (u_reconv.u_stack.ram_word_q[WARP_WIDTH-1:0] == watch_mask);
+      end
+      if (watch_diverged && !tracked_write &&
+          !(watch_state == StateWriteReconv && watch_depth == watch_level_q)) begin
+        l_tracked_word : assert (u_reconv.u_stack.u_ram.tracked_word[WARP_WIDTH-1:0] == watch_mask);
+      end
+      if (watch_armed && watch_depth == watch_level_q + 1'b1) begin
+        if (read_returning[watch_warp_q]) begin
+          l_read_data : assert (u_reconv.u_stack.ram_read_data[WARP_WIDTH-1:0] == watch_mask);
+        end
+        if (read_returned[watch_warp_q]) begin
+          l_return_word : assert (u_reconv.u_stack.return_word_q[WARP_WIDTH-1:0] == watch_mask);
+        end
+      end
+    end
+  end
+
   // cases the proof must reach
   logic returned;
   logic returned_after_exit;
