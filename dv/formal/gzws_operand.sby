@@ -1,23 +1,23 @@
 [tasks]
 place_r prove r
-data_r prove r
+data_r data r
 progress_r prove r
 place_c prove c
-data_c bounded c
+data_c data c
 progress_c prove c
 cover_r cover r
 cover_c cover c
 
 [options]
 prove: mode prove
-data_c: mode bmc
-data_c: depth 12
+data: mode prove
+data: depth 3
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: abc pdr
-data_c: abc bmc3
+data: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -13,6 +13,29 @@ module gzws_operand_formal
 );
 
   localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES - 1;
+  localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1;
+  localparam int SOURCE_W = $clog2(NUM_SOURCES);
+
+  function automatic lanes_t slice_lanes(int slice);
+    lanes_t lanes;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lanes[lane] = (VARIANT == VARIANT_R) || lane == slice;
+    end
+    return lanes;
+  endfunction
+
+  // the lowest valid source naming the same register, or the source itself
+  function automatic int leader_of(subwarp_t subwarp, int source);
+    int leader;
+    leader = source;
+    for (int earlier = NUM_SOURCES - 1; earlier >= 0; earlier--) begin
+      if (earlier < source && subwarp.src_valid[source] && subwarp.src_valid[earlier] &&
+          subwarp.src_reg[earlier] == subwarp.src_reg[source]) begin
+        leader = earlier;
+      end
+    end
+    return leader;
+  endfunction
 
   logic                                                  started_q = 1'b0;
   logic                                                  rst_n;
@@ -99,6 +122,88 @@ module gzws_operand_formal
       end
       if (CHECKS[2]) begin
         a_read_progress : assert (&u_operand.u_operand_rows_checker.read_progress_ok);
+      end
+    end
+  end
+
+  // invariants of the data proof: each collector's fields, leaders, reads and arrived words
+  // against the checker's own record of the same sub-warp
+  for (genvar collector = 0; collector < NUM_COLLECTORS; collector++) begin : g_data_lemmas
+    subwarp_t                                    held;
+    logic                                        busy;
+    logic     [NUM_SOURCES-1:0][   SOURCE_W-1:0] leader;
+    logic     [ NUM_SLICES-1:0][NUM_SOURCES-1:0] pending;
+    logic     [ NUM_SLICES-1:0][NUM_SOURCES-1:0] granted;
+    lanes_t   [NUM_SOURCES-1:0]                  arrived;
+    logic                                        fields_ok;
+    logic                                        reads_ok;
+    logic                                        words_ok;
+
+    assign held = u_operand.g_collector[collector].u_collector.subwarp_q;
+    assign busy = u_operand.g_collector[collector].u_collector.busy_q;
+    assign leader = u_operand.g_collector[collector].u_collector.leader_q;
+    assign pending = u_operand.g_collector[collector].u_collector.pending_q;
+    assign granted = u_operand.g_collector[collector].u_collector.granted_q;
+    assign arrived = u_operand.g_collector[collector].u_collector.arrived_q;
+
+    always_comb begin
+      fields_ok = u_operand.u_operand_rows_checker.fields_q[collector] == {
+        held.warp, held.src_valid, held.src_reg, held.lane_valid, held.lane_row
+      } && u_operand.u_operand_rows_checker.leader_q[collector] == leader;
+      reads_ok = 1'b1;
+      words_ok = 1'b1;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          automatic int   slice = (VARIANT == VARIANT_C) ? lane : 0;
+          automatic logic needed = held.src_valid[source] && held.lane_valid[lane];
+
+          // a needed read is pending, returning or arrived, and a shared source follows its leader
+          if (int'(leader[source]) != leader_of(held, source)) begin
+            reads_ok = 1'b0;
+          end
+          if (needed) begin
+            if (arrived[source][lane] != arrived[leader[source]][lane] ||
+                (int'(leader[source]) == source &&
+                 int'(pending[slice][source]) + int'(granted[slice][source]) +
+                 int'(arrived[source][lane]) != 1)) begin
+              reads_ok = 1'b0;
+            end
+          end else if (!arrived[source][lane]) begin
+            reads_ok = 1'b0;
+          end
+          if ((pending[slice][source] || granted[slice][source]) &&
+              !(held.src_valid[source] && int'(leader[source]) == source &&
+                (held.lane_valid & slice_lanes(
+                  slice
+              )) != '0)) begin
+            reads_ok = 1'b0;
+          end
+
+          // an arrived word is the one the checker sampled, from the bank of its own row
+          if (needed && (arrived[source][lane] !=
+                         u_operand.u_operand_rows_checker.sampled_q[collector][source][lane] ||
+                         u_operand.g_collector[collector].u_collector.bank_q[slice][source] !=
+                         bank_of(
+                  held.warp, held.lane_row[lane], held.src_reg[source]
+              ) || (arrived[source][lane] &&
+                    u_operand.g_collector[collector].u_collector.operand_q[source][lane] !=
+                    u_operand.u_operand_rows_checker.value_q[collector][source][lane]))) begin
+            words_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && CHECKS[1]) begin
+        l_returning : assert (granted == u_operand.u_operand_rows_checker.returning_q[collector]);
+        if (busy) begin
+          l_fields : assert (fields_ok);
+          l_reads : assert (reads_ok);
+          l_words : assert (words_ok);
+        end else begin
+          l_idle : assert (pending == '0 && granted == '0);
+        end
       end
     end
   end
