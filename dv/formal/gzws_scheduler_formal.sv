@@ -1,6 +1,9 @@
 module gzws_scheduler_formal
   import gzws_pkg::*;
-(
+#(
+    // 1 starts from any state that meets the invariants, with no reset
+    parameter bit FREE_START = 1'b0
+) (
     input logic                        clk,
     input logic   [     NUM_WARPS-1:0] head_valid,
     input unit_e  [     NUM_WARPS-1:0] head_unit,
@@ -11,11 +14,14 @@ module gzws_scheduler_formal
     input logic   [     NUM_WARPS-1:0] long_wait,
     input logic   [     NUM_WARPS-1:0] barrier_wait,
     input logic   [NUM_EXEC_UNITS-1:0] credit_return,
-    input logic                        queue_pop
+    input logic                        queue_pop,
+    input warp_t                       watch_warp
 );
 
   logic                   started_q = 1'b0;
+  logic                   first_q = 1'b1;
   logic                   rst_n;
+  warp_t                  watch_q;
   instr_t [NUM_WARPS-1:0] ibuf_head_instr;
   mask_t  [NUM_WARPS-1:0] reconv_sched_mask;
   logic                   sched_ibuf_pop_valid_s0;
@@ -28,12 +34,21 @@ module gzws_scheduler_formal
   unit_e  [NUM_WARPS-1:0] held_unit_q;
   count_t [NUM_WARPS-1:0] held_count_q;
 
-  // reset in the first cycle only
+  // reset in the first cycle only, or never from a free start
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
+    first_q   <= 1'b0;
+    watch_q   <= watch_warp;
   end
 
-  assign rst_n = started_q;
+  assign rst_n = FREE_START || started_q;
+
+  // the watched warp is fixed for the whole trace
+  always_comb begin
+    if (!first_q) begin
+      assume (watch_warp == watch_q);
+    end
+  end
 
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
@@ -48,7 +63,7 @@ module gzws_scheduler_formal
   // on a long-latency result nor at a barrier
   always_ff @(posedge clk) begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      held_q[warp] <= ready[warp] &&
+      held_q[warp] <= rst_n && ready[warp] &&
           !(sched_ibuf_pop_valid_s0 && sched_ibuf_pop_warp_s0 == warp_t'(warp));
       held_unit_q[warp] <= head_unit[warp];
       held_count_q[warp] <= head_count[warp];
@@ -109,10 +124,117 @@ module gzws_scheduler_formal
       .sched_csr_idle               (sched_csr_idle)
   );
 
-  // a ready warp is picked within the bound
+  // a ready warp is picked within the bound. From a free start only the watched warp is
+  // checked, and its wait starts in the first cycle.
+  always_comb begin
+    if (FREE_START) begin
+      if (first_q) begin
+        assume (u_scheduler.u_scheduler_bound_checker.wait_q[watch_warp] == '0);
+      end
+      a_wait_bound_watched :
+      assert (u_scheduler.u_scheduler_bound_checker.wait_bound_ok[watch_warp]);
+    end else if (rst_n) begin
+      a_wait_bound : assert (&u_scheduler.u_scheduler_bound_checker.wait_bound_ok);
+    end
+  end
+
+  // invariants that make the proof inductive
+  function automatic logic [NUM_WARPS-1:0] members(int group);
+    logic [NUM_WARPS-1:0] result;
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      result[warp] = warp / GROUP_SIZE == group;
+    end
+    return result;
+  endfunction
+
+  logic [NUM_WARPS-1:0] starving;
+  logic [NUM_WARPS-1:0][NUM_WARPS-1:0] older;
+  logic [NUM_WARPS-1:0] low_free;
+  logic [NUM_WARPS-1:0] older_ok;
+
+  assign starving = u_scheduler.starving_q;
+  assign older = u_scheduler.starving_older_q;
+  assign low_free = ~u_scheduler.u_pick_arbiter.priority_mask_q;
+
   always_comb begin
     if (rst_n) begin
-      a_wait_bound : assert (&u_scheduler.u_scheduler_bound_checker.wait_bound_ok);
+      l_queue : assert (u_scheduler.queue_count_q <= FORMER_QUEUE_DEPTH);
+      l_pop_gap :
+      assert (u_scheduler.u_scheduler_bound_checker.pop_gap_q <=
+              u_scheduler.u_scheduler_bound_checker.POP_GAP);
+      l_arbiter_mask : assert ((low_free & (low_free + 1'b1)) == '0);
+      l_picked_one : assert ((u_scheduler.picked_q & (u_scheduler.picked_q - 1'b1)) == '0);
+      l_group : assert (u_scheduler.g_groups.active_group_q < GROUPS);
+      l_members :
+      assert (u_scheduler.g_groups.active_members_q == members(
+          int'(u_scheduler.g_groups.active_group_q)
+      ));
+    end
+  end
+
+  for (genvar unit = 0; unit < NUM_EXEC_UNITS; unit++) begin : g_unit_lemmas
+    always_comb begin
+      if (rst_n) begin
+        automatic warp_t holder = u_scheduler.reserve_warp_q[unit];
+        automatic logic [NUM_WARPS-1:0] allow = '1;
+        l_credits : assert (int'(u_scheduler.credits_q[unit]) <= unit_credits(unit));
+        l_return_gap :
+        assert (u_scheduler.u_scheduler_bound_checker.return_gap_q[unit] <=
+                u_scheduler.u_scheduler_bound_checker.RETURN_GAP);
+        if (u_scheduler.reserve_valid_q[unit]) begin
+          allow = '0;
+          allow[holder] = 1'b1;
+        end
+        l_allow : assert (u_scheduler.unit_allow_q[unit] == allow);
+        if (u_scheduler.reserve_valid_q[unit]) begin
+          l_holder :
+          assert (u_scheduler.picked_q[holder] ||
+                  (starving[holder] && held_q[holder] && head_unit[holder] == unit_e'(unit)));
+        end
+      end
+    end
+  end
+
+  for (genvar warp = 0; warp < NUM_WARPS; warp++) begin : g_warp_lemmas
+    always_comb begin
+      if (rst_n) begin
+        automatic int wait_count = int'(u_scheduler.u_scheduler_bound_checker.wait_q[warp]);
+        l_credit_wait :
+        assert (u_scheduler.credit_wait_q[warp] <= CREDIT_WAIT_LIMIT &&
+                starving[warp] == (u_scheduler.credit_wait_q[warp] == CREDIT_WAIT_LIMIT));
+        l_group_wait : assert (u_scheduler.g_groups.group_wait_q[warp] <= GROUP_WAIT_LIMIT);
+        l_wait : assert (wait_count <= u_scheduler.u_scheduler_bound_checker.WAIT_BOUND);
+        l_held : assert (held_q[warp] == (wait_count != 0));
+        l_kept : assert (u_scheduler.u_scheduler_bound_checker.kept_q[warp] == (wait_count != 0));
+        l_eligible :
+        assert ((!u_scheduler.eligible_q[warp] || held_q[warp]) &&
+                (wait_count < 2 || u_scheduler.eligible_q[warp]));
+        l_picked : assert (!u_scheduler.picked_q[warp] || wait_count == 0);
+        if (starving[warp]) begin
+          l_starving : assert (held_q[warp] && head_unit[warp] != UNIT_CTRL && !older[warp][warp]);
+        end
+        l_older : assert (older_ok[warp]);
+      end
+    end
+  end
+
+  // starving warps are ordered by age, ties broken by index
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      older_ok[warp] = 1'b1;
+      for (int other = 0; other < NUM_WARPS; other++) begin
+        if (other != warp && starving[warp] && starving[other]) begin
+          if (older[warp][other] == older[other][warp]) begin
+            older_ok[warp] = 1'b0;
+          end
+          for (int third = 0; third < NUM_WARPS; third++) begin
+            if (starving[third] && older[warp][other] && older[other][third] &&
+                !older[warp][third]) begin
+              older_ok[warp] = 1'b0;
+            end
+          end
+        end
+      end
     end
   end
 
