@@ -613,16 +613,17 @@ of 8. Each property is asserted twice on the same condition signals of
 proof, and as concurrent SVA in the checker, which is bound into ``gzws_top`` in
 every top-level test.
 
-The proofs are unbounded. Each ``prove`` task is a k-induction with the
-``smtbmc`` engine, and each ``cover`` task must reach every cover statement of
-its harness, so that the cases the proof is about are shown to occur. The run
-times in the table are the CPU times that SymbiYosys reports for each task,
-Yosys front end included, from one ``make formal`` run on a shared 8-core
-machine. SymbiYosys runs the tasks of one file in parallel. Under a load average
-of about 40 the whole target took 8 min 25 s of wall-clock time, and an earlier
-run of the same proofs under a load average of about 28 took 3 min 25 s. The
-hazard tasks use the ``bitwuzla`` solver, which decides their induction step
-where ``yices`` had not finished after five minutes.
+Every property is proved unbounded except the wait bound of the scheduler,
+which passes to 48 cycles from reset but fails at 53 cycles from reset and
+from a free start (below). A ``prove``
+task is a k-induction with the ``smtbmc`` engine or a property-directed
+reachability run (``abc pdr``), and each ``cover`` task must reach every cover
+statement of its harness, so that the cases the proof is about are shown to
+occur. The run time in the table is the process time that SymbiYosys reports
+for the task, Yosys front end included, and the table at the end of this
+section gives the wall time as well. The hazard tasks use the ``bitwuzla``
+solver, which decides their induction step where ``yices`` had not finished
+after five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -640,7 +641,7 @@ where ``yices`` had not finished after five minutes.
      - unbounded, induction depth 10
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_full_warp`` (5), ``c_behind_full_queue`` (11), in ``r_cover``
-     - 44 s, cover 33 s
+     - 16 s, cover 7 s
      - ``make formal``
    * - column packing: every active thread exactly once, in exactly as many
        sub-warps as the fullest column has threads (variant C)
@@ -649,32 +650,33 @@ where ``yices`` had not finished after five minutes.
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_rows_packed`` (4), ``c_full_warp`` (5),
        ``c_behind_full_queue`` (11), in ``c_cover``
-     - 52 s, cover 34 s
+     - 16 s, cover 9 s
      - ``make formal``
    * - RAW and WAW at the pick and at issue: no source or destination of the
-       instruction has a pending write
-     - ``gzws_hazard``, ``prove``
+       instruction has a pending write (variants R and C)
+     - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
-     - ``c_raw_pick`` (7), ``c_waw_pick`` (7), in ``cover``
-     - 143 s, cover 263 s
+     - ``c_raw_pick`` (7), ``c_waw_pick`` (7), in ``r_cover`` and ``c_cover``
+     - R 53 s, C 70 s, covers 82 s and 90 s
      - ``make formal``
    * - RAW at a collector: no source of an allocated sub-warp is owed a write
-       by an earlier instruction
-     - ``gzws_hazard``, ``prove``
+       by an earlier instruction (variants R and C)
+     - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_raw_collect`` (11)
      - (same run)
      - ``make formal``
    * - WAR at the pick: the destination is not a source that an older
-       instruction of the warp has yet to read
-     - ``gzws_hazard``, ``prove``
+       instruction of the warp has yet to read (variants R and C)
+     - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_war_pick`` (10)
      - (same run)
      - ``make formal``
    * - WAR at a collector: when the first sub-warp of an instruction is
-       allocated, no collector still has its destination unread
-     - ``gzws_hazard``, ``prove``
+       allocated, no collector still has its destination unread (variants R
+       and C)
+     - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_war_collect`` (14)
      - (same run)
@@ -685,12 +687,12 @@ where ``yices`` had not finished after five minutes.
        in the same cycle, and a complete collector holds the words those reads
        returned (variants R and C)
      - ``gzws_operand_formal``
-     - R: unbounded (``abc pdr``). C: unbounded for the reads, bounded at 12
-       cycles for the words held, because a 20-minute ``abc pdr`` run on every
-       variant C property ended undecided
+     - unbounded on both variants, the reads by ``abc pdr`` (``place_r``,
+       ``place_c``) and the words held by k-induction of depth 3
+       (``data_r``, ``data_c``)
      - three sources, a shared source, refill on take, rows differing by lane
        (C), all by step 10
-     - R 80 s, C 86 s, covers 6 s and 11 s
+     - reads R 4 s, C 18 s, words R 8 s, C 13 s, covers 6 s and 10 s
      - ``make formal``
    * - a collector is complete within ``READ_WAIT_MAX`` + ``NUM_COLLECTORS`` x
        ``NUM_SOURCES`` - 1 cycles of its allocation (8 at the proof size), and
@@ -698,33 +700,54 @@ where ``yices`` had not finished after five minutes.
      - ``gzws_operand_formal``
      - unbounded (``abc pdr``)
      - a completion one cycle short of the bound
-     - 6 s (R), 118 s (C)
+     - 5 s (R), 45 s (C)
      - ``make formal``
    * - the mask of a stack level when the warp returns to it equals the mask
        at the divergence that made it a reconvergence entry, less the threads
        that exited in between, and the active mask never holds an exited thread
-     - ``gzws_reconv_formal``
-     - bounded, 22 cycles (``abc bmc3``)
-     - covers at steps 15, 16 and 21
-     - 48 s, covers 83 s
+     - ``gzws_reconv``, ``prove``
+     - unbounded, induction depth 3
+     - ``c_returned`` (15), ``c_returned_after_exit`` (16),
+       ``c_returned_nested`` (21), in ``cover``
+     - 8 s, cover 80 s
      - ``make formal``
    * - a warp that stays ready is picked within 2 x ``GROUP_WAIT_LIMIT`` +
        ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (42 at the proof size)
-       while credits and queue entries come back within 4 cycles
-     - ``gzws_scheduler_formal``, ``bounded``
-     - bounded, 48 cycles (``abc bmc3``), past the bound of 42 at the proof
-       limits; ``abc pdr`` did not decide an unbounded run in 300 s
+       while credits and queue entries come back within 4 cycles, from reset
+     - ``gzws_scheduler``, ``bounded``
+     - bounded, 48 cycles from reset (``abc bmc3``)
      - ``c_group_pulled`` (7), ``c_reserved`` (24), ``c_reserve_served``
        (24), in ``cover``
-     - 228 s, cover 72 s
+     - 112 s, cover 36 s
+     - ``make formal``
+   * - the same bound from reset, every head at the ALU or CTRL
+     - ``gzws_scheduler_wait``, ``reset_alu``
+     - fails at step 53 (``abc bmc3``, depth 56), listed in
+       ``dv/tests/known_failing.list``
+     - the counterexample trace
+     - 221 s
+     - ``make formal``
+   * - the same bound from any state that meets the scheduler invariants
+     - ``gzws_scheduler_wait``, ``free``
+     - fails at step 42 (``abc bmc3``, depth 44), listed in
+       ``dv/tests/known_failing.list``
+     - the counterexample trace
+     - 66 s
+     - ``make formal``
+   * - the scheduler invariants: counter ranges, the reservation against the
+       starving warps, the unit masks and the age order, the round-robin
+       mask, the active group, and the harness's held heads against the wait
+       counters
+     - ``gzws_scheduler``, ``invariants``
+     - unbounded, induction depth 4
+     - (the covers of ``cover``)
+     - 3 s
      - ``make formal``
 
-The hazard harness is built for variant R, the first-release build. The
-scheduler and scoreboard do not depend on the variant, and the harness takes *k*
-from the variant's packing, so it also builds for variant C. Its ``prove`` and
-``cover`` tasks were run once on variant C with ``sby`` and passed, with the
-same cover steps, but they are not part of ``make formal``, because they would
-double the time of its longest file.
+The hazard harness runs on both variants. The scheduler and scoreboard do not
+depend on the variant, and the harness takes *k* from the variant's packing, so
+the variant C tasks check the same hazard logic behind column-packed
+sub-warps. Both variants reach every hazard cover at the same step.
 
 The covers of the former follow one watched instruction, chosen freely at
 issue. ``c_subwarps`` is reached when its last sub-warp is allocated after
@@ -785,7 +808,8 @@ The second-release properties are computed by their own bound checkers
 (``gzws_operand_rows_checker``, ``gzws_reconv_mask_checker`` and
 ``gzws_scheduler_bound_checker``), which are bound into their units in every
 top-level test. The harnesses assert the same condition signals immediately.
-Unbounded results come from ``abc pdr``, and bounded ones from ``abc bmc3``.
+Unbounded results come from ``abc pdr`` or from k-induction with
+``smtbmc``, and bounded ones from ``abc bmc3``.
 The operand and reconvergence harnesses have cover statements, run as
 ``cover`` tasks of their ``.sby`` files, that show their cases reached within
 the depth of any bounded task.
@@ -810,9 +834,28 @@ The covers reach a collector still incomplete one cycle before the bound,
 three distinct sources, a shared source, a refill in the cycle of a take and,
 in variant C, lanes of one sub-warp in different rows.
 
+The words held are proved by k-induction with invariants asserted in the
+harness for every busy collector: its fields and source leaders equal the
+checker's record of the sub-warp, each needed read of a leading source is
+exactly one of pending, returning or arrived, a shared source arrives with its
+leader, a collector has no read pending or returning for a source, lane or
+slice it does not need, the bank of every needed read is that of its own
+row, and an arrived word equals the word the checker sampled. An idle
+collector has nothing pending or returning.
+
 Two deliberate test bugs, each applied to a copy of the RTL, were caught: the
 collector taking its word from the other bank of the lane (``a_read_data``), and
-a popped entry keeping its exited threads (``a_mask_exited``).
+a popped entry keeping its exited threads (``a_mask_exited``). The first was
+run again against the unbounded word proof, with ``~bank_q`` in place of
+``bank_q`` in the collector's forwarded word: ``data_c`` fails the induction
+step on ``l_words``, and a bounded run of the copy fails ``a_read_data`` at
+step 3. The second was
+run again against the unbounded reconvergence proof. Its ``prove`` task fails
+the induction step on ``a_mask_exited``, and a bounded run of the copy at depth
+22 fails ``a_mask_exited`` at step 16. A third bug, the reconvergence entry
+written with the not-taken threads only (``top_q[w].active & ~taken_active`` in
+place of ``top_q[w].active`` in the stack write word), fails the induction step
+on ``l_tracked_write``, and so does a bounded run at step 10.
 
 The reconvergence harness checks one stack level, chosen freely as a warp and
 a depth in the first cycle, so every level is covered. The stack RAM is
@@ -827,6 +870,25 @@ are launched. Buffer heads carry any PC. The covers reach a return to the
 watched level with a non-empty mask (15 cycles), one with threads exited in
 between (16 cycles), and a return to level 2 inside an outer divergence (21
 cycles).
+
+The reconvergence proof is a k-induction of depth 3. Its invariants are
+asserted in the harness (labels ``l_*``) and proved with the properties:
+
+* every warp is in a defined state, a live warp's depth is 1 to
+  ``STACK_DEPTH``, and a warp that pops is at depth 2 or more,
+* the overflow flag of a pending branch matches the warp's depth, and a warp
+  writing the stack has room for every entry it writes,
+* the checker's exited mask of a live warp equals the unit's own,
+* a warp has at most one stack read in flight, only while it waits for it,
+  and the read is of the level below its top,
+* every stack RAM access stays inside the region of the warp that made it,
+* once the divergence of the watched level is recorded, the warp stays deeper
+  than that level, apart from the two write states of that divergence, and the
+  branch did not replace its top,
+* the write of the reconvergence entry carries the recorded mask, the RAM keeps
+  it once written, no write reaches the watched word while the level is armed,
+  and a read of that word on its way back for a pop to the level carries the
+  recorded mask.
 
 The scheduler harness uses fetch groups of 2 warps, so the build has two
 groups. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to 4 and 2 by the
@@ -875,39 +937,165 @@ round-robin pointer moves only on a pick. With that change the ``bounded`` task
 passes at depth 48 and the ``cover`` task reaches every cover. The runs at the
 shipped limits were not repeated after the change.
 
-The times below were measured with ``sby -f`` on each task on a machine shared
-with other jobs, where wall time ran about five times the process time.
+The ``bounded`` task starts from reset, with every unit's credits full (32,
+and 128 for the LSU). A unit returns a credit at least every 4 cycles while
+it has credits charged, and a pick charges at most 2, so the credits of a unit
+fall by less than 2 per cycle and the ALU needs about 18 cycles and the LSU at
+least 73 before a warp can be short of them. In 48 cycles the task therefore
+covers a whole wait only in states where no unit is nearly out of credits, and
+it does not reach the longest waits. A run of the same task to depth 72 was
+stopped at step 53 after 11 minutes without a violation.
+
+To reach every state, the wait bound is split in two. The ``invariants`` task
+of ``gzws_scheduler.sby`` proves by k-induction of depth 4 that every
+reachable state meets the invariants below, which are asserted in the harness
+(labels ``l_*``):
+
+* credits, queue count, gap counters, group wait and credit wait counts are in
+  range, and a warp is starving exactly when its credit wait count is at
+  ``CREDIT_WAIT_LIMIT``,
+* the round-robin mask is all ones above one position, at most one warp was
+  picked in the previous cycle, and the active members are those of the
+  active group,
+* a reservation is held by a starving warp whose held head is for that unit,
+  or by the warp picked in the previous cycle (a reservation made in the cycle
+  of its holder's pick lasts one cycle), and the unit masks follow the
+  reservations,
+* the age order of the starving warps is a strict total order,
+* a warp's head is held exactly when its wait count is not zero, its kept
+  flag equals that, and a warp that has waited 2 cycles is eligible.
+
+The ``free`` task of ``gzws_scheduler_wait.sby`` then starts without a reset
+from any state that meets these invariants, assumed in every cycle, with the
+wait of one watched warp (chosen freely) starting in the first cycle, and
+checks that warp's bound to depth 44. Every reachable wait starts in such a
+state, so a pass would prove the bound for every reachable state.
+
+It fails at step 42, and the ``reset_alu`` task shows the same starvation from
+reset. It holds every head at the ALU or CTRL, which only narrows the
+environment, so that the ALU, with 32 credits, runs short within the depth.
+Warp 3, ready since step 11 with an ALU head of one sub-warp, is picked only
+at step 53, after 42 cycles. From step 25 the ALU has at most 3 credits free
+and the other warps need 2, so they starve in turn. Warp 3 wins the
+round-robin in 16 cycles, each time while the former queue is full, and loses
+the turn before the next pop. Another warp then reserves the ALU, which takes
+warp 3's request away until the credits that warp needs have come back
+(steps 28, 34, 37, 41 and 46 to 49), while one credit is enough for warp 3, so
+it is not refused for credits long enough to reserve the ALU itself until step
+51. The active group is also pulled away once, from step 19 to 23, by an
+overdue warp of the other group. The ``free`` trace, with an LSU head of one
+sub-warp while the LSU is nearly out of credits, goes the same way. A winner
+keeps its turn while the queue is full only as long as its request stays, and
+the credit reservation lets warps that need more credits overtake a warp that
+needs fewer.
+
+Every task of the tables above and below was run on its own with
+``sby -f FILE.sby TASK``, one after the other, beside one other solver run on
+a shared 8-core machine that was also building and running simulations. The
+wall time is the task's elapsed time and the process time is the processor
+time that SymbiYosys reports, Yosys front end included. ``make formal`` runs
+the files in parallel under ``make -j`` and the tasks of each file in
+parallel.
 
 .. list-table::
    :header-rows: 1
 
-   * - Task
+   * - File and task
      - Result
+     - Wall time
      - Process time
-   * - ``gzws_operand`` ``place_r``, ``data_r``, ``progress_r``
+   * - ``gzws_former`` ``r_prove``
      - pass, unbounded
-     - 7 s, 73 s, 6 s
-   * - ``gzws_operand`` ``place_c``, ``progress_c``
+     - 30 s
+     - 16 s
+   * - ``gzws_former`` ``c_prove``
      - pass, unbounded
-     - 21 s, 118 s
+     - 30 s
+     - 16 s
+   * - ``gzws_former`` ``r_cover``
+     - pass, every cover reached by step 11
+     - 14 s
+     - 7 s
+   * - ``gzws_former`` ``c_cover``
+     - pass, every cover reached by step 11
+     - 16 s
+     - 9 s
+   * - ``gzws_hazard`` ``r_prove``
+     - pass, unbounded
+     - 93 s
+     - 53 s
+   * - ``gzws_hazard`` ``c_prove``
+     - pass, unbounded
+     - 131 s
+     - 70 s
+   * - ``gzws_hazard`` ``r_cover``
+     - pass, every cover reached by step 14
+     - 158 s
+     - 82 s
+   * - ``gzws_hazard`` ``c_cover``
+     - pass, every cover reached by step 14
+     - 162 s
+     - 90 s
+   * - ``gzws_operand`` ``place_r``
+     - pass, unbounded
+     - 5 s
+     - 4 s
+   * - ``gzws_operand`` ``data_r``
+     - pass, unbounded
+     - 10 s
+     - 8 s
+   * - ``gzws_operand`` ``progress_r``
+     - pass, unbounded
+     - 6 s
+     - 5 s
+   * - ``gzws_operand`` ``place_c``
+     - pass, unbounded
+     - 22 s
+     - 18 s
    * - ``gzws_operand`` ``data_c``
-     - pass, 12 cycles
-     - 65 s
-   * - ``gzws_operand`` ``cover_r``, ``cover_c``
+     - pass, unbounded
+     - 15 s
+     - 13 s
+   * - ``gzws_operand`` ``progress_c``
+     - pass, unbounded
+     - 52 s
+     - 45 s
+   * - ``gzws_operand`` ``cover_r``
      - pass, every cover reached by step 10
-     - 6 s, 11 s
-   * - ``gzws_reconv`` ``bounded``
-     - pass, 22 cycles
-     - 48 s
+     - 7 s
+     - 6 s
+   * - ``gzws_operand`` ``cover_c``
+     - pass, every cover reached by step 10
+     - 14 s
+     - 10 s
+   * - ``gzws_reconv`` ``prove``
+     - pass, unbounded
+     - 9 s
+     - 8 s
    * - ``gzws_reconv`` ``cover``
      - pass, covers reached at steps 15, 16 and 21
-     - 83 s
+     - 88 s
+     - 80 s
+   * - ``gzws_scheduler`` ``invariants``
+     - pass, unbounded
+     - 3 s
+     - 3 s
    * - ``gzws_scheduler`` ``bounded``
-     - pass, 48 cycles
-     - 228 s
+     - pass, 48 cycles from reset
+     - 122 s
+     - 112 s
    * - ``gzws_scheduler`` ``cover``
      - pass, covers reached at steps 7, 24 and 24
-     - 72 s
+     - 41 s
+     - 36 s
+   * - ``gzws_scheduler_wait`` ``free``
+     - fails at step 42 (known failing)
+     - 130 s
+     - 66 s
+   * - ``gzws_scheduler_wait`` ``reset_alu``
+     - fails at step 53 (known failing)
+     - 471 s
+     - 221 s
 
 Mutants
 -------

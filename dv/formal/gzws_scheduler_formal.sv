@@ -2,7 +2,9 @@ module gzws_scheduler_formal
   import gzws_pkg::*;
 #(
     // 1 starts from any state that meets the invariants, with no reset
-    parameter bit FREE_START = 1'b0
+    parameter bit FREE_START = 1'b0,
+    // 1 holds every head at the ALU or CTRL, which narrows the search to ALU credit starvation
+    parameter bit ALU_HEADS  = 1'b0
 ) (
     input logic                        clk,
     input logic   [     NUM_WARPS-1:0] head_valid,
@@ -80,6 +82,9 @@ module gzws_scheduler_formal
         end
         if (ready[warp]) begin
           assume (!long_wait[warp] && !barrier_wait[warp]);
+        end
+        if (ALU_HEADS) begin
+          assume (head_unit[warp] == UNIT_ALU || head_unit[warp] == UNIT_CTRL);
         end
       end
     end
