@@ -147,8 +147,6 @@ module gzws_reconv_formal
   end
 
   // invariants that make the proof inductive
-  localparam logic [STATE_W-1:0] StateRun = 4'd1;
-  localparam logic [STATE_W-1:0] StateResolve = 4'd3;
   localparam logic [STATE_W-1:0] StateWriteReconv = 4'd4;
   localparam logic [STATE_W-1:0] StateWriteTaken = 4'd5;
   localparam logic [STATE_W-1:0] StatePop = 4'd6;
