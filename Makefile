@@ -116,11 +116,18 @@ coverage: test-results
 
 # Every task of every .sby file must pass, so a failed, undecided or broken task fails the
 # target, unless dv/tests/known_failing.list names the file (NAME.sby) with a reason. The
-# files run in parallel under make -j and are reported in name order.
+# files run one after another in name order, even under make -j, and sby runs at most
+# FORMAL_JOBS processes of a file at once, so the proofs leave the rest of the machine to the
+# simulation stages.
 FORMAL_RUNS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_RUNS)))
+FORMAL_RESULTS := $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
+FORMAL_JOBS ?= 2
 
-formal: $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
+$(foreach index,$(wordlist 2,$(words $(FORMAL_RESULTS)),$(shell seq $(words $(FORMAL_RESULTS)))), \
+  $(eval $(word $(index),$(FORMAL_RESULTS)): | $(word $(shell expr $(index) - 1),$(FORMAL_RESULTS))))
+
+formal: $(FORMAL_RESULTS)
 	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
 	@status=0; for name in $(FORMAL_NAMES); do \
 	  echo "sby $$name"; \
@@ -137,7 +144,7 @@ formal: $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
 
 build/formal/%.result: dv/formal/%.sby FORCE
 	@mkdir -p $(@D)
-	@if sby -f --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
+	@if sby -f -j $(FORMAL_JOBS) --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
 	    ! grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$*.log; then \
 	  echo pass > $@; else echo fail > $@; fi
 

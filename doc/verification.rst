@@ -994,8 +994,9 @@ Every task of the tables above and below was run on its own with
 a shared 8-core machine that was also building and running simulations. The
 wall time is the task's elapsed time and the process time is the processor
 time that SymbiYosys reports, Yosys front end included. ``make formal`` runs
-the files in parallel under ``make -j`` and the tasks of each file in
-parallel.
+the files one after another in name order, also under ``make -j``, and passes
+``-j 2`` to SymbiYosys (``FORMAL_JOBS``), so at most two solver processes run
+at once.
 
 .. list-table::
    :header-rows: 1
