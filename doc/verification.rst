@@ -987,7 +987,9 @@ overdue warp of the other group. The ``free`` trace, with an LSU head of one
 sub-warp while the LSU is nearly out of credits, goes the same way. A winner
 keeps its turn while the queue is full only as long as its request stays, and
 the credit reservation lets warps that need more credits overtake a warp that
-needs fewer.
+needs fewer. In a copy of the harness that counted each warp's wait to a
+larger limit, the ``reset_alu`` setup gave waits of 50 cycles at step 61 and
+64 cycles at step 75, so the wait grows with the depth searched.
 
 Every task of the tables above and below was run on its own with
 ``sby -f FILE.sby TASK``, one after the other, beside one other solver run on
