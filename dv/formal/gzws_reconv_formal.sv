@@ -177,15 +177,15 @@ module gzws_reconv_formal
 
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      read_issued[warp] = u_reconv.u_stack.ram_enable_q && !u_reconv.u_stack.ram_write_q &&
-          u_reconv.u_stack.ram_warp_q == warp_t'(warp);
+      read_issued[warp] = u_reconv.u_stack.ram_enable && !u_reconv.u_stack.ram_access.write &&
+          u_reconv.u_stack.ram_access.warp == warp_t'(warp);
       read_returning[warp] = u_reconv.u_stack.read_valid_q &&
           u_reconv.u_stack.read_warp_q == warp_t'(warp);
       read_returned[warp] = u_reconv.u_stack.return_valid_q &&
           u_reconv.u_stack.return_warp_q == warp_t'(warp);
     end
-    tracked_write = u_reconv.u_stack.ram_enable_q && u_reconv.u_stack.ram_write_q &&
-        u_reconv.u_stack.ram_address_q == watch_address;
+    tracked_write = u_reconv.u_stack.ram_enable && u_reconv.u_stack.ram_access.write &&
+        u_reconv.u_stack.ram_access.address == watch_address;
     watch_diverged = u_reconv.u_reconv_mask_checker.diverged_q[watch_warp_q][watch_level_q];
     watch_armed = u_reconv.u_reconv_mask_checker.armed_q[watch_warp_q][watch_level_q];
     watch_mask = u_reconv.u_reconv_mask_checker.diverged_mask_q[watch_warp_q][watch_level_q];
@@ -236,7 +236,9 @@ module gzws_reconv_formal
         end
         if (read_issued[warp]) begin
           l_read_address :
-          assert (u_reconv.u_stack.ram_address_q == level_address(warp_t'(warp), depth - 1'b1));
+          assert (u_reconv.u_stack.ram_access.address == level_address(
+              warp_t'(warp), depth - 1'b1
+          ));
         end
       end
     end
@@ -245,12 +247,12 @@ module gzws_reconv_formal
   // a write never reaches the region of another warp
   always_comb begin
     if (rst_n) begin
-      if (u_reconv.u_stack.ram_enable_q) begin
+      if (u_reconv.u_stack.ram_enable) begin
         l_write_region :
-        assert (u_reconv.u_stack.ram_address_q >= level_address(
-            u_reconv.u_stack.ram_warp_q, 1
-        ) && u_reconv.u_stack.ram_address_q <= level_address(
-            u_reconv.u_stack.ram_warp_q, DEPTH_W'(STACK_DEPTH)
+        assert (u_reconv.u_stack.ram_access.address >= level_address(
+            u_reconv.u_stack.ram_access.warp, 1
+        ) && u_reconv.u_stack.ram_access.address <= level_address(
+            u_reconv.u_stack.ram_access.warp, DEPTH_W'(STACK_DEPTH)
         ));
       end
     end
@@ -281,7 +283,7 @@ module gzws_reconv_formal
         l_armed : assert (watch_diverged && watch_depth >= watch_level_q && !tracked_write);
       end
       if (watch_diverged && tracked_write) begin
-        l_tracked_write : assert (u_reconv.u_stack.ram_word_q[WARP_WIDTH-1:0] == watch_mask);
+        l_tracked_write : assert (u_reconv.u_stack.ram_access.word[WARP_WIDTH-1:0] == watch_mask);
       end
       if (watch_diverged && !tracked_write &&
           !(watch_state == StateWriteReconv && watch_depth == watch_level_q)) begin
