@@ -657,7 +657,7 @@ after five minutes.
      - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_raw_pick`` (7), ``c_waw_pick`` (7), in ``r_cover`` and ``c_cover``
-     - R 53 s, C 70 s, covers 82 s and 90 s
+     - R 51 s, C 49 s, covers 82 s and 90 s
      - ``make formal``
    * - RAW at a collector: no source of an allocated sub-warp is owed a write
        by an earlier instruction (variants R and C)
@@ -709,7 +709,7 @@ after five minutes.
      - unbounded, induction depth 3
      - ``c_returned`` (15), ``c_returned_after_exit`` (16),
        ``c_returned_nested`` (21), in ``cover``
-     - 8 s, cover 80 s
+     - 9 s, cover 85 s
      - ``make formal``
    * - a warp that stays ready is picked within 2 x ``GROUP_WAIT_LIMIT`` +
        ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (42 at the proof size)
@@ -718,21 +718,21 @@ after five minutes.
      - bounded, 48 cycles from reset (``abc bmc3``)
      - ``c_group_pulled`` (7), ``c_reserved`` (24), ``c_reserve_served``
        (24), in ``cover``
-     - 112 s, cover 36 s
+     - 52 s, cover 40 s
      - ``make formal``
    * - the same bound from reset, every head at the ALU or CTRL
      - ``gzws_scheduler_wait``, ``reset_alu``
      - fails at step 53 (``abc bmc3``, depth 56), listed in
        ``dv/tests/known_failing.list``
      - the counterexample trace
-     - 221 s
+     - 362 s
      - ``make formal``
    * - the same bound from any state that meets the scheduler invariants
      - ``gzws_scheduler_wait``, ``free``
      - fails at step 42 (``abc bmc3``, depth 44), listed in
        ``dv/tests/known_failing.list``
      - the counterexample trace
-     - 66 s
+     - 154 s
      - ``make formal``
    * - the scheduler invariants: counter ranges, the reservation against the
        starving warps, the unit masks and the age order, the round-robin
@@ -741,7 +741,7 @@ after five minutes.
      - ``gzws_scheduler``, ``invariants``
      - unbounded, induction depth 4
      - (the covers of ``cover``)
-     - 3 s
+     - 2 s
      - ``make formal``
 
 The hazard harness runs on both variants. The scheduler and scoreboard do not
@@ -971,8 +971,8 @@ wait of one watched warp (chosen freely) starting in the first cycle, and
 checks that warp's bound to depth 44. Every reachable wait starts in such a
 state, so a pass would prove the bound for every reachable state.
 
-It fails at step 42, and the ``reset_alu`` task shows the same starvation from
-reset. It holds every head at the ALU or CTRL, which only narrows the
+Before the scheduler held a queue-blocked winner, it failed at step 42, and
+the ``reset_alu`` task showed the same starvation from reset. It holds every head at the ALU or CTRL, which only narrows the
 environment, so that the ALU, with 32 credits, runs short within the depth.
 Warp 3, ready since step 11 with an ALU head of one sub-warp, is picked only
 at step 53, after 42 cycles. From step 25 the ALU has at most 3 credits free
@@ -991,9 +991,36 @@ needs fewer. In a copy of the harness that counted each warp's wait to a
 larger limit, the ``reset_alu`` setup gave waits of 50 cycles at step 61 and
 64 cycles at step 75, so the wait grows with the depth searched.
 
+The scheduler now holds a winner that the full queue turns back and serves it
+first once it requests again, and it counts a warp shut out of its unit by
+another warp's reservation as refused, so that warp starves and takes the next
+reservation in age order. The invariants still prove, and the ``free`` task
+still fails at step 42, in another way. The watched warp 1 (MUL head, one
+sub-warp) is overdue from step 8, but the group of warps 2 and 3 stays active
+from step 4 to step 33, because warp 3 is overdue inside it and an overdue
+warp inside the active group keeps the group in place. Warp 3 is not eligible
+for most of that time, and the group does not count as stalled, because warp
+3 is live and not waiting on a long-latency result. The harness does not bound
+how long such a warp stays not ready, as a warp with a fetch, branch or pop
+pending can. Warp 1 is also shut out of the MUL by the reservations of warps 0
+and 3, which starved before it. Once warp 3 is picked the group moves, and warp
+1 holds the MUL reservation, waits for MUL credits and for the held winner
+warp 0, and is picked at step 42. The ``reset_alu`` task also
+still fails at step 53. Warp 3, ready from step 12 with an ALU head of two
+sub-warps, is outside the active group from step 18 to 22, loses the turn to
+warps 1 and 2, each held as the winner of a full queue, from step 23 to 33,
+is short of ALU credits from step 34 and waits behind warp 0, which starved in
+the same cycle and has the lower index, for the reservation until step 44, and
+then waits for its own 2 credits, which come back one at a time, until step
+53. The wait therefore exceeds the stated bound, and whether the formula or
+the logic is to change is open.
+
 Every task of the tables above and below was run on its own with
-``sby -f FILE.sby TASK``, one after the other, beside one other solver run on
-a shared 8-core machine that was also building and running simulations. The
+``sby -f FILE.sby TASK``, beside one or two other solver runs on a shared
+8-core machine that was also building and running simulations. The former and
+operand tasks were run on the RTL before the held pick winner and the
+refactored reconvergence unit, which they do not read, and the hazard,
+reconvergence and scheduler tasks again after that change. The
 wall time is the task's elapsed time and the process time is the processor
 time that SymbiYosys reports, Yosys front end included. ``make formal`` runs
 the files one after another in name order, also under ``make -j``, and passes
@@ -1025,12 +1052,12 @@ at once.
      - 9 s
    * - ``gzws_hazard`` ``r_prove``
      - pass, unbounded
-     - 93 s
-     - 53 s
+     - 58 s
+     - 51 s
    * - ``gzws_hazard`` ``c_prove``
      - pass, unbounded
-     - 131 s
-     - 70 s
+     - 51 s
+     - 49 s
    * - ``gzws_hazard`` ``r_cover``
      - pass, every cover reached by step 14
      - 158 s
@@ -1073,32 +1100,32 @@ at once.
      - 10 s
    * - ``gzws_reconv`` ``prove``
      - pass, unbounded
+     - 11 s
      - 9 s
-     - 8 s
    * - ``gzws_reconv`` ``cover``
      - pass, covers reached at steps 15, 16 and 21
-     - 88 s
-     - 80 s
+     - 95 s
+     - 85 s
    * - ``gzws_scheduler`` ``invariants``
      - pass, unbounded
-     - 3 s
-     - 3 s
+     - 2 s
+     - 2 s
    * - ``gzws_scheduler`` ``bounded``
      - pass, 48 cycles from reset
-     - 122 s
-     - 112 s
+     - 66 s
+     - 52 s
    * - ``gzws_scheduler`` ``cover``
      - pass, covers reached at steps 7, 24 and 24
-     - 41 s
-     - 36 s
+     - 40 s
+     - 40 s
    * - ``gzws_scheduler_wait`` ``free``
      - fails at step 42 (known failing)
-     - 130 s
-     - 66 s
+     - 212 s
+     - 154 s
    * - ``gzws_scheduler_wait`` ``reset_alu``
      - fails at step 53 (known failing)
-     - 471 s
-     - 221 s
+     - 434 s
+     - 362 s
 
 Mutants
 -------
