@@ -657,7 +657,7 @@ after five minutes.
      - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_raw_pick`` (7), ``c_waw_pick`` (7), in ``r_cover`` and ``c_cover``
-     - R 51 s, C 49 s, covers 82 s and 90 s
+     - R 51 s, C 49 s, covers 88 s and 100 s
      - ``make formal``
    * - RAW at a collector: no source of an allocated sub-warp is owed a write
        by an earlier instruction (variants R and C)
@@ -1060,12 +1060,12 @@ at once.
      - 49 s
    * - ``gzws_hazard`` ``r_cover``
      - pass, every cover reached by step 14
-     - 158 s
-     - 82 s
+     - 117 s
+     - 88 s
    * - ``gzws_hazard`` ``c_cover``
      - pass, every cover reached by step 14
-     - 162 s
-     - 90 s
+     - 142 s
+     - 100 s
    * - ``gzws_operand`` ``place_r``
      - pass, unbounded
      - 5 s
