@@ -943,8 +943,8 @@ it has credits charged, and a pick charges at most 2, so the credits of a unit
 fall by less than 2 per cycle and the ALU needs about 18 cycles and the LSU at
 least 73 before a warp can be short of them. In 48 cycles the task therefore
 covers a whole wait only in states where no unit is nearly out of credits, and
-it does not reach the longest waits. A run of the same task to depth 72 was
-stopped at step 53 after 11 minutes without a violation.
+it does not reach the longest waits. A run of the same task to depth 72 had
+found no violation up to step 52 when it was stopped after 11 minutes.
 
 To reach every state, the wait bound is split in two. The ``invariants`` task
 of ``gzws_scheduler.sby`` proves by k-induction of depth 4 that every
@@ -972,9 +972,10 @@ checks that warp's bound to depth 44. Every reachable wait starts in such a
 state, so a pass would prove the bound for every reachable state.
 
 Before the scheduler held a queue-blocked winner, it failed at step 42, and
-the ``reset_alu`` task showed the same starvation from reset. It holds every head at the ALU or CTRL, which only narrows the
-environment, so that the ALU, with 32 credits, runs short within the depth.
-Warp 3, ready since step 11 with an ALU head of one sub-warp, is picked only
+the ``reset_alu`` task showed the same starvation from reset. That task holds
+every head at the ALU or CTRL, which only narrows the environment, so that the
+ALU, with 32 credits, runs short within the depth. In its trace warp 3, ready
+since step 11 with an ALU head of one sub-warp, is picked only
 at step 53, after 42 cycles. From step 25 the ALU has at most 3 credits free
 and the other warps need 2, so they starve in turn. Warp 3 wins the
 round-robin in 16 cycles, each time while the former queue is full, and loses
@@ -1005,8 +1006,8 @@ how long such a warp stays not ready, as a warp with a fetch, branch or pop
 pending can. Warp 1 is also shut out of the MUL by the reservations of warps 0
 and 3, which starved before it. Once warp 3 is picked the group moves, and warp
 1 holds the MUL reservation, waits for MUL credits and for the held winner
-warp 0, and is picked at step 42. The ``reset_alu`` task also
-still fails at step 53. Warp 3, ready from step 12 with an ALU head of two
+warp 0, and is picked at step 42. The ``reset_alu`` task also still fails at
+step 53. Warp 3, ready from step 12 with an ALU head of two
 sub-warps, is outside the active group from step 18 to 22, loses the turn to
 warps 1 and 2, each held as the winner of a full queue, from step 23 to 33,
 is short of ALU credits from step 34 and waits behind warp 0, which starved in
