@@ -70,8 +70,9 @@ assertions in ``dv/checkers``.
        has waited GROUP_WAIT_LIMIT cycles.
      - ``make perf-groups`` (issue rate at group sizes 1, 2, 4 and 16);
        ``perf_group_move``; a checker that the active group moves only for an
-       overdue warp or a stall; the bounded proof of the wait of a ready warp
-       (``gzws_scheduler.sby``)
+       overdue warp or a stall; the scheduler proof to 48 cycles from reset
+       (``gzws_scheduler.sby``). The wait-bound proof
+       (``gzws_scheduler_wait.sby``) fails and is a known issue.
    * - DR7
      - Records of a destination-less ALU instruction look like branch
        outcomes and resolve a pending branch on the wrong threads.
@@ -237,6 +238,8 @@ assertions in ``dv/checkers``.
        it requests again. A warp shut out by another warp's reservation
        counts as refused, so the warps waiting on a unit take its reservation
        in the order they started to starve.
-     - wait-bound proofs (``gzws_scheduler_wait.sby``, from reset and from a
-       free start that meets the scheduler invariants); scheduler wait
-       checker in every top-level test
+     - scheduler wait checker in every top-level test. The wait-bound proofs
+       (``gzws_scheduler_wait.sby``, from reset and from a free start that
+       meets the scheduler invariants) still fail after the fix, with waits
+       of 42 cycles made of phases that the stated bound does not add up, and
+       are a known issue.
