@@ -144,22 +144,26 @@ the active group waits `GROUP_WAIT_LIMIT` cycles before its group is pulled in,
 and longer while the groups ahead of it serve their own overdue warps, which is
 the 114-cycle figure.
 
-`make formal` runs the SymbiYosys proofs at 8-thread warps on 4 lanes. The
-first-release properties are proved unbounded by k-induction: each active
-thread is emitted exactly once in exactly *k* sub-warps (variant R, and the
-column-packing count of variant C), and no instruction is picked or reaches a
-collector with a pending write on a source or destination, or with an unread
-older source on its destination. The second-release properties are that the
-collectors read each lane's own row exactly once and dispatch the words read
-(unbounded on variant R, unbounded for the reads and bounded at 12 cycles for
-the words on variant C), that a collector completes within a stated bound
-(unbounded), that the reconverged mask equals the diverged mask less the
-threads that exited in between (bounded at 22 cycles), and that a ready warp is
-picked within 2 x `GROUP_WAIT_LIMIT` + `CREDIT_WAIT_LIMIT` + `NUM_WARPS` x 8
-cycles (bounded at 48 cycles, run with the two limits set to 4 and 2). Cover
-tasks show every case reached, and every property also runs as a bound
-assertion in every top-level test. The table of proofs, with depths, covers and
-run times, is in `doc/verification.rst`.
+`make formal` runs the SymbiYosys proofs at 8-thread warps on 4 lanes, one
+file after another with at most two solver processes. Every property below is
+proved unbounded by k-induction or PDR on both variants:
+
+- each active thread is emitted exactly once in exactly *k* sub-warps (variant
+  R, and the column-packing count of variant C);
+- no instruction is picked or reaches a collector with a pending write on a
+  source or destination, or with an unread older source on its destination;
+- the collectors read each lane's own row exactly once and dispatch the words
+  read;
+- a collector completes within a stated bound;
+- the reconverged mask equals the diverged mask less the threads that exited in
+  between.
+
+The scheduler's wait bound (a ready warp is picked within 2 x
+`GROUP_WAIT_LIMIT` + `CREDIT_WAIT_LIMIT` + `NUM_WARPS` x 8 cycles, checked with
+the two limits set to 4 and 2) holds to 48 cycles from reset but fails beyond,
+as listed under known issues. Cover tasks show every case reached, and every
+property also runs as a bound assertion in every top-level test. The table of
+proofs, with depths, covers and run times, is in `doc/verification.rst`.
 
 ### Synthesis and layout
 
@@ -195,14 +199,17 @@ identity register returns its value.
   violation of -369.5 ps on the macros' write-data pins after the repair
   buffer limit was reached, after one attempt, and the other units have not
   been laid out. 400 MHz is therefore shown before placement only.
-- The top-level test `nodest_before_branch` (seed 6) fails on the synthesized
-  netlist of the reduced build in Verilator (`make gate`): a START for a warp
-  that is still being launched, at cycle 79, then wrong sub-warps. The same
-  kernel passes on the RTL, also with the synthesis RAM wrapper and the macro
-  model in place of the behavioral RAM, and the cause is not found.
-- The proofs of the reconverged mask (22 cycles), of the variant C collector
-  words (12 cycles) and of the wait bound (48 cycles, at wait limits of 4 and 2)
-  are bounded. The hazard proof runs on variant R only in `make formal`.
+- The scheduler's wait-bound proof fails (`make formal`,
+  `gzws_scheduler_wait.sby`, listed as known failing). From reset, with the
+  limits at 4 and 2 and every head at the ALU, a ready warp is picked only
+  after 42 cycles: outside the active group, behind winners held for a full
+  former queue, behind an older warp's ALU reservation and then waiting for
+  credits. From a free start that meets the proved scheduler invariants, an
+  overdue warp that is not ready keeps its group active past the bound. Before
+  the held-winner and shut-out rules of DR25, waits of 50 and 64 cycles were
+  found, growing with the depth searched. On the current RTL a search for a
+  50-cycle wait ran out of time at step 61, so it is not shown whether the wait
+  is bounded by some larger figure, nor that it is bounded at all.
 - The scattered-mask issue rate of build C (0.901 to 0.911 over five seeds) is
   close to its target.
 - The parameter sweep (including the ROWS = 1, ROWS = 16 and two-bank builds)
