@@ -138,6 +138,16 @@ instruction indices counted from 0 in file order, and directives take no PC.
 Registers are written ``r0`` and up (below ``NUM_REGS``). Immediates are
 decimal, possibly negative, or hexadecimal with ``0x``.
 
+A line ``.include PATH`` is replaced by the lines of the file PATH, which is
+relative to ``dv/tests/cases`` (for example ``.include common/alu_stream.s``).
+The directive must be the only thing on its line. The included lines are read
+as if they were written in its place, so their instructions take the next PCs,
+and their labels and directives belong to the kernel. An included file can
+include others, up to eight files deep. A label may be defined only once in a
+kernel and the files it includes. Errors give the file and line in which they
+occur. The files that kernels share are kept in ``dv/tests/cases/common`` and
+are not kernels themselves.
+
 .. list-table:: Instruction forms (*d* destination, *a*, *b*, *c* sources 0 to 2)
    :header-rows: 1
 
@@ -192,6 +202,8 @@ has a bit set only for each source the form names.
        ``rand`` (per thread, from the seed)
    * - ``.mem ADDR V0 V1 ...``
      - initial memory words from byte address ADDR
+   * - ``.include PATH``
+     - the lines of the file PATH, relative to ``dv/tests/cases``
    * - ``.memfile PATH ADDR``
      - initial memory from a file of hexadecimal words, one per line, PATH relative
        to the repository root

@@ -112,6 +112,9 @@ package gzws_tb_pkg;
     string path;
   } digest_t;
 
+  localparam string INCLUDE_FOLDER = "dv/tests/cases/";
+  localparam int INCLUDE_DEPTH_MAX = 8;
+
   class gzws_tb_kernel;
     gzws_ref_model model;
     gzws_tb_knobs knobs;
@@ -126,7 +129,7 @@ package gzws_tb_pkg;
     int max_cycles;
     bit failed;
 
-    local string lines[$];
+    local string line_files[$];
     local int line_numbers[$];
 
     function new(int seed);
@@ -208,9 +211,16 @@ package gzws_tb_pkg;
       add("bar", UNIT_CTRL, 3, FORM_CTRL);
     endfunction
 
-    function void error(int line, string message);
-      gzws_tb_log::error($sformatf("kernel %s line %0d: %s", name, line, message));
+    function void error_at(string file, int line, string message);
+      gzws_tb_log::error($sformatf("kernel %s line %0d: %s", file, line, message));
       failed = 1'b1;
+    endfunction
+
+    // line counts the lines of the kernel after its includes are expanded
+    function void error(int line, string message);
+      if (line >= 1 && line <= line_files.size())
+        error_at(line_files[line-1], line_numbers[line-1], message);
+      else error_at(name, line, message);
     endfunction
 
     static function void split(string line, ref string tokens[$]);
@@ -293,19 +303,73 @@ package gzws_tb_pkg;
       return pc_t'(number(line, text));
     endfunction
 
-    function bit load_file(string path);
+    static function bit read_lines(string path, ref string text[$]);
       int file;
       string line;
-      string all_lines[$];
+      text.delete();
       file = $fopen(path, "r");
-      if (file == 0) begin
+      if (file == 0) return 1'b0;
+      while ($fgets(line, file) > 0) text.push_back(line);
+      $fclose(file);
+      return 1'b1;
+    endfunction
+
+    function bit load_file(string path);
+      string all_lines[$];
+      if (!read_lines(path, all_lines)) begin
         gzws_tb_log::error({"cannot open ", path});
         failed = 1'b1;
         return 1'b0;
       end
-      while ($fgets(line, file) > 0) all_lines.push_back(line);
-      $fclose(file);
       return load_lines(all_lines);
+    endfunction
+
+    // Each .include line is replaced by the lines of its file, which are expanded in turn.
+    // The depth limit stops a file that includes itself.
+    local function void expand_includes(string source[$], ref string expanded[$]);
+      int depths[$];
+      int index;
+      expanded = source;
+      line_files.delete();
+      line_numbers.delete();
+      foreach (source[line_index]) begin
+        line_files.push_back(name);
+        line_numbers.push_back(line_index + 1);
+        depths.push_back(0);
+      end
+
+      index = 0;
+      while (index < expanded.size()) begin
+        string tokens[$];
+        string path;
+        string text[$];
+        int depth;
+        split(expanded[index], tokens);
+        if (tokens.size() == 0 || tokens[0] != ".include") begin
+          index++;
+          continue;
+        end
+
+        depth = depths[index] + 1;
+        if (tokens.size() != 2) error(index + 1, ".include takes one path");
+        else if (depth > INCLUDE_DEPTH_MAX)
+          error(index + 1, $sformatf(".include nested deeper than %0d files", INCLUDE_DEPTH_MAX));
+        else begin
+          path = {INCLUDE_FOLDER, tokens[1]};
+          if (!read_lines({root, "/", path}, text)) error(index + 1, {"cannot open ", path});
+        end
+
+        expanded.delete(index);
+        line_files.delete(index);
+        line_numbers.delete(index);
+        depths.delete(index);
+        for (int item = text.size() - 1; item >= 0; item--) begin
+          expanded.insert(index, text[item]);
+          line_files.insert(index, path);
+          line_numbers.insert(index, item + 1);
+          depths.insert(index, depth);
+        end
+      end
     endfunction
 
     function bit read_words(int line, string path, ref data_t words[$]);
@@ -461,8 +525,9 @@ package gzws_tb_pkg;
       endcase
     endfunction
 
-    // two passes, labels first
-    function bit load_lines(string source[$]);
+    // includes first, then two passes, labels first
+    function bit load_lines(string kernel_text[$]);
+      string source[$];
       string tokens[$];
       string instructions[$][$];
       int instruction_lines[$];
@@ -476,13 +541,19 @@ package gzws_tb_pkg;
       string init_kinds[int];
       int init_lines[int];
 
+      expand_includes(kernel_text, source);
+      if (failed) return 1'b0;
+
       foreach (source[line_index]) begin
         split(source[line_index], tokens);
         if (tokens.size() == 0) continue;
         while (tokens.size() > 0 && tokens[0].len() > 1 && tokens[0].getc(
             tokens[0].len() - 1
         ) == ":") begin
-          labels[tokens[0].substr(0, tokens[0].len()-2)] = instructions.size();
+          string label;
+          label = tokens[0].substr(0, tokens[0].len() - 2);
+          if (labels.exists(label)) error(line_index + 1, {"label ", label, " is defined twice"});
+          labels[label] = instructions.size();
           void'(tokens.pop_front());
         end
         if (tokens.size() == 0) continue;
@@ -546,6 +617,7 @@ package gzws_tb_pkg;
             if (read_words(line, tokens[1], digest.words)) digests.push_back(digest);
           end
           ".max_cycles": max_cycles = int'(number(line, tokens[1]));
+          ".include": error(line, ".include must start its line");
           ".knob": begin
             if (tokens.size() != 3) error(line, ".knob takes a name and a value");
             else knobs.values[tokens[1]] = tokens[2];
