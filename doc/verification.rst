@@ -435,6 +435,36 @@ lengths and the expected digests into ``dv/tests/fixtures``. The digests come
 from ``openssl dgst -sm3``. Lengths sit at byte address 0x1000, messages at
 0x10000, per-thread scratch at 0x20000 and digests at 0x40000.
 
+The performance and random kernels take their common lines from the files
+below. Each kernel keeps its own masks, loads, loop counts and figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``dv/tests/cases/common``
+     - Content
+     - Included by
+   * - ``perf_warps.s``
+     - 16 warps, random values in ``r1`` to ``r7``, no dispatch or writeback
+       stalls
+     - every ``perf_`` kernel
+   * - ``alu_spread.s``
+     - copies of the random values into ``r8`` to ``r29``
+     - ``perf_issue_full``, ``perf_issue_scattered``, ``perf_collect_latency``,
+       ``perf_group_move``
+   * - ``alu_stream.s``
+     - the loop body of 28 dependency-free two-source ALU instructions, from
+       label ``stream``, into ``r32`` to ``r59``
+     - ``perf_issue_full``, ``perf_issue_scattered``, ``perf_group_move``
+   * - ``random_warps.s``
+     - random values in ``r1`` to ``r16`` and the per-thread memory pointers
+       ``r60`` and ``r61``
+     - every ``random_`` kernel
+
+``perf_issue_row`` runs its own stream of the same kind on other registers,
+and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
+destination removed.
+
 Cover points
 ------------
 

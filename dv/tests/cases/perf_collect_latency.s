@@ -1,15 +1,5 @@
 # collect latency on a dependency-free two-source ALU stream with random registers and sixteen full warps, half of the instructions writing a register, so writebacks come on about half of the cycles
-.warps 16
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
-.knob dispatch_stall 0
-.knob writeback_stall 0
+.include common/perf_warps.s
 .knob target_issue_rate 0.9
 .knob check_collect_median 2
 .knob check_collect_p99 6
@@ -18,29 +8,7 @@
         addi    r60, r60, 0x100000
         movi    r30, 0
 
-# spread the random values over the source registers
-        rotl    r8, r2, r4
-        xor     r9, r4, r1
-        sub     r10, r1, r4
-        sub     r11, r6, r5
-        xor     r12, r7, r4
-        rotl    r13, r4, r1
-        add     r14, r1, r7
-        rotl    r15, r2, r7
-        xor     r16, r7, r2
-        xor     r17, r7, r6
-        rotl    r18, r6, r4
-        rotl    r19, r4, r1
-        add     r20, r4, r3
-        xor     r21, r5, r1
-        add     r22, r1, r2
-        xor     r23, r7, r1
-        rotl    r24, r3, r4
-        xor     r25, r3, r1
-        add     r26, r6, r2
-        rotl    r27, r1, r6
-        rotl    r28, r2, r3
-        add     r29, r1, r3
+.include common/alu_spread.s
 
 stream: shl     r35, r27, r21
         sra     -, r16, r23

@@ -1,16 +1,6 @@
 # issue rate on a dependency-free two-source ALU stream with random registers, sixteen one-row warps and always-ready units
-.warps 16
+.include common/perf_warps.s
 .threads 16
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
-.knob dispatch_stall 0
-.knob writeback_stall 0
 .knob target_issue_rate 0.9
 .knob check_collect_p99 6
 

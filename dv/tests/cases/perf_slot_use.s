@@ -1,18 +1,8 @@
 # issue-slot use with sixteen full warps, each loop of eight ALU instructions and one load whose result the next instruction reads
-.warps 16
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
+.include common/perf_warps.s
 .init r8 rand
 .knob lsu_latency_min 100
 .knob lsu_latency_max 300
-.knob dispatch_stall 0
-.knob writeback_stall 0
 .knob target_slot_use 0.70
 
         shli    r60, r0, 4

@@ -1,29 +1,10 @@
 # dense random two-source traffic from sixteen warps, so reads and writebacks meet on one bank
 .warps 16
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
-.init r8 rand
-.init r9 rand
-.init r10 rand
-.init r11 rand
-.init r12 rand
-.init r13 rand
-.init r14 rand
-.init r15 rand
-.init r16 rand
 .knob writeback_stall 10
 .knob dispatch_stall 5
 .knob alu_latency_max 3
 
-        shli    r60, r0, 7
-        addi    r60, r60, 0x100000
-        addi    r61, r60, 64
+.include common/random_warps.s
 
         or      r38, r6, r16
         subi    r12, r15, 0xd

@@ -1,27 +1,8 @@
 # random code over every unit with nested divergence and loops, on warps of several sizes
 .warps 8
 .threads_list 64 1 16 33 64 48 7 64
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
-.init r8 rand
-.init r9 rand
-.init r10 rand
-.init r11 rand
-.init r12 rand
-.init r13 rand
-.init r14 rand
-.init r15 rand
-.init r16 rand
 
-        shli    r60, r0, 7
-        addi    r60, r60, 0x100000
-        addi    r61, r60, 64
+.include common/random_warps.s
 
         lw      r6, r61, 0
         shli    r34, r5, 0x44732494

@@ -1,27 +1,8 @@
 # random traffic from sixteen warps with a reset in the middle, after which the kernel runs again from the start
 .warps 16
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
-.init r8 rand
-.init r9 rand
-.init r10 rand
-.init r11 rand
-.init r12 rand
-.init r13 rand
-.init r14 rand
-.init r15 rand
-.init r16 rand
 .knob reset_at 1500
 
-        shli    r60, r0, 7
-        addi    r60, r60, 0x100000
-        addi    r61, r60, 64
+.include common/random_warps.s
 
         sra     r46, r12, r15
         mulhu   r3, r5, r9

@@ -1,22 +1,5 @@
 # random code with divergence under long and uneven unit latencies and frequent stalls
 .warps 6
-.init r0 gtid
-.init r1 rand
-.init r2 rand
-.init r3 rand
-.init r4 rand
-.init r5 rand
-.init r6 rand
-.init r7 rand
-.init r8 rand
-.init r9 rand
-.init r10 rand
-.init r11 rand
-.init r12 rand
-.init r13 rand
-.init r14 rand
-.init r15 rand
-.init r16 rand
 .knob mul_latency_max 40
 .knob sfu_latency_max 60
 .knob lsu_latency_max 90
@@ -24,9 +7,7 @@
 .knob writeback_stall 40
 .knob fetch_latency_max 9
 
-        shli    r60, r0, 7
-        addi    r60, r60, 0x100000
-        addi    r61, r60, 64
+.include common/random_warps.s
 
         lw      r33, r61, 4
         lw      r30, r61, 36

@@ -1,0 +1,23 @@
+# spread the random values over the source registers
+        rotl    r8, r2, r4
+        xor     r9, r4, r1
+        sub     r10, r1, r4
+        sub     r11, r6, r5
+        xor     r12, r7, r4
+        rotl    r13, r4, r1
+        add     r14, r1, r7
+        rotl    r15, r2, r7
+        xor     r16, r7, r2
+        xor     r17, r7, r6
+        rotl    r18, r6, r4
+        rotl    r19, r4, r1
+        add     r20, r4, r3
+        xor     r21, r5, r1
+        add     r22, r1, r2
+        xor     r23, r7, r1
+        rotl    r24, r3, r4
+        xor     r25, r3, r1
+        add     r26, r6, r2
+        rotl    r27, r1, r6
+        rotl    r28, r2, r3
+        add     r29, r1, r3
