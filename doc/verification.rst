@@ -465,6 +465,65 @@ below. Each kernel keeps its own masks, loads, loop counts and figures.
 and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
 destination removed.
 
+Corner cases and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+The corner cases of the specification and its reset rules are covered by the
+tests below, each of which runs on both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tests
+     - Shown by
+   * - a sub-warp with one active thread in variant C
+     - ``single_thread``, ``nest_full_stack``, ``quarter_warps``
+     - ``c_single_lane_subwarp``, and ``c_single_thread`` of the former proof
+   * - a read and a writeback on one bank in one cycle
+     - ``read_meets_write``, ``store_load_conflict``
+     - ``c_read_meets_write``, ``c_write_beats_read``,
+       ``c_bound_read_beats_write``
+   * - a warp exiting while its sub-warps sit in collectors
+     - ``exit_in_flight``
+     - ``min_dispatch_after_stop`` at the ports,
+       ``c_done_after_exit_in_collectors``
+   * - nesting to full stack depth
+     - ``nest_full_stack``, and ``nest_overflow`` one entry past it
+     - ``min_stack_depth`` in the model, ``c_stack_full``
+   * - a barrier after half the workgroup has exited
+     - ``barrier_half_exited``
+     - ``c_barrier_counts_exited``, ``c_barrier_wait_undrained``
+   * - reset alone
+     - ``reset_alone``
+     - transfers offered in reset are not taken
+   * - reset in mid-traffic
+     - ``reset_traffic``, ``random_reset``
+     - the kernel runs again from the start and its results are checked
+   * - an access in the first cycle after reset
+     - ``reset_first_cycle``
+     - the launch beat is held one cycle and then taken, and the APB read
+       returns ``ID``
+
+The block has one reset, so a reset alone is a reset of the whole block. In
+``barrier_half_exited`` the upper half of each workgroup exits before the first
+barrier, usually after the lower half has arrived because its last store is
+slow. By the second barrier those warps have completed, so the barrier is
+reached after the exits as well.
+
+The first-cycle access is checked only after a reset with the block idle.
+After the reset of ``reset_at`` the launcher presents its first header in the
+first cycle in most runs, but the testbench does not check that the header is
+held for that cycle.
+
+Cover points are merged on build R only. For build C the points in the table
+were read once from the coverage data of ``single_thread``,
+``read_meets_write``, ``exit_in_flight``, ``nest_full_stack`` and
+``barrier_half_exited`` on their listed seeds, and every checker cover point
+in the table was hit.
+``c_done_after_exit_in_collectors`` held in one cycle of ``exit_in_flight`` and
+in one of ``read_meets_write``, so its margin on build C is small.
+
 Cover points
 ------------
 
