@@ -267,6 +267,11 @@ has a bit set only for each source the form names.
    * - ``min_dispatch_after_stop``
      - 0
      - sub-warps that must be dispatched after their warp's STOP
+   * - ``check_issue_rate``
+     - none
+     - meant to fail the test when the issue rate is below this value; the
+       testbench does not read it yet, so a missed rate is only printed as
+       ``MISSED``
    * - ``check_collect_median``, ``check_collect_p99``
      - none
      - the collect-latency probe prints ``FIGURE collect_median=X target=N``
@@ -417,6 +422,9 @@ Kernels
    * - ``perf_issue_scattered``
      - the issue rate with quarter-full warps, one thread per lane column in
        a hashed row
+   * - ``perf_issue_scattered_check``
+     - ``perf_issue_scattered`` on another seed, with ``check_issue_rate``
+       set to the target of 0.9
    * - ``perf_collect_latency``
      - the collect latency on the issue-rate stream with every other
        instruction destination-less, so writing records are taken on about
