@@ -513,16 +513,16 @@ tests below, each of which runs on both builds.
      - the launch beat is held one cycle and then taken, and the APB read
        returns ``ID``
 
-The block has one reset, so a reset alone is a reset of the whole block. In
-``barrier_half_exited`` the upper half of each workgroup exits before the first
-barrier, usually after the lower half has arrived because its last store is
-slow. By the second barrier those warps have completed, so the barrier is
-reached after the exits as well.
+The block has one reset, so a reset alone is a reset of the whole block. The
+upper half of each workgroup in ``barrier_half_exited`` exits before the first
+barrier. Whether those warps complete before or after the lower half arrives
+depends on the store latencies, but by the second barrier they have completed,
+so that barrier counts exits that happened before any warp arrived.
 
 The first-cycle access is checked only after a reset with the block idle.
-After the reset of ``reset_at`` the launcher presents its first header in the
-first cycle in most runs, but the testbench does not check that the header is
-held for that cycle.
+After the reset of ``reset_at`` the launcher can present its first header in
+the first cycle, but the testbench does not check that the header is held for
+that cycle.
 
 Cover points are merged on build R only. For build C the points in the table
 were read once from the coverage data of ``single_thread``,
