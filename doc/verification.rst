@@ -247,7 +247,10 @@ has a bit set only for each source the form names.
    * - ``reset_at``
      - none
      - asserts ``rst_n`` for three cycles this many cycles after the first launch,
-       resets every model and runs the kernel again from the start
+       resets every model and runs the kernel again from the start, with the
+       first launch header and an APB read of ``ID`` presented in the first
+       cycle after the reset; the header must be held for that cycle and taken
+       in the next
    * - ``target_issue_rate``, ``target_slot_use``
      - none
      - prints the measured figure against the target
@@ -269,9 +272,8 @@ has a bit set only for each source the form names.
      - sub-warps that must be dispatched after their warp's STOP
    * - ``check_issue_rate``
      - none
-     - meant to fail the test when the issue rate is below this value; the
-       testbench does not read it yet, so a missed rate is only printed as
-       ``MISSED``
+     - prints the issue rate like ``target_issue_rate`` and fails the test
+       when the rate is below this value
    * - ``check_collect_median``, ``check_collect_p99``
      - none
      - the collect-latency probe prints ``FIGURE collect_median=X target=N``
@@ -330,7 +332,9 @@ random choice in the testbench. Every test ends with the line ``PASS``, or with
      - a launch beat and an APB read presented in the first cycle after reset; the
        beat must be held one cycle and then taken
    * - ``reset_traffic``
-     - a reset in mid-kernel, then the kernel runs again and must complete correctly
+     - a reset in mid-kernel, then the kernel runs again and must complete
+       correctly, with a launch beat and an APB read in the first cycle after
+       the reset
 
 Each protocol-error test checks that the transfer is dropped, that exactly the
 expected ``ERROR`` bit is set, that ``irq`` is raised, and that writing the bit
@@ -509,7 +513,8 @@ tests below, each of which runs on both builds.
      - ``reset_traffic``, ``random_reset``
      - the kernel runs again from the start and its results are checked
    * - an access in the first cycle after reset
-     - ``reset_first_cycle``
+     - ``reset_first_cycle`` (block idle), ``reset_traffic`` and
+       ``random_reset`` (in mid-traffic)
      - the launch beat is held one cycle and then taken, and the APB read
        returns ``ID``
 
@@ -518,11 +523,6 @@ upper half of each workgroup in ``barrier_half_exited`` exits before the first
 barrier. Whether those warps complete before or after the lower half arrives
 depends on the store latencies, but by the second barrier they have completed,
 so that barrier counts exits that happened before any warp arrived.
-
-The first-cycle access is checked only after a reset with the block idle.
-After the reset of ``reset_at`` the launcher can present its first header in
-the first cycle, but the testbench does not check that the header is held for
-that cycle.
 
 Cover points are merged on build R only. For build C the points in the table
 were read once from the coverage data of ``single_thread``,

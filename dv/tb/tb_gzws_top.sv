@@ -537,6 +537,7 @@ module tb_gzws_top;
     logic [31:0] subwarps;
     longint span;
     real rate;
+    real target;
     csr_read(CSR_SUBWARPS, subwarps);
     if (int'(subwarps) != kernel.model.total_subwarps)
       gzws_tb_log::error(
@@ -550,17 +551,18 @@ module tb_gzws_top;
                          ));
     span = scoreboard.last_dispatch - scoreboard.first_dispatch + 1;
     rate = span > 0 ? real'(subwarps) / real'(span) : 0.0;
-    if (kernel.knobs.exists("target_issue_rate"))
+    // check_issue_rate prints the same figure and fails the test when it is missed
+    target =
+        kernel.knobs.get_real("check_issue_rate", kernel.knobs.get_real("target_issue_rate", 0.0));
+    if (kernel.knobs.exists("target_issue_rate") || kernel.knobs.exists("check_issue_rate"))
       $display(
           "FIGURE issue_rate=%0.3f target=%0.3f %0s",
           rate,
-          kernel.knobs.get_real(
-              "target_issue_rate", 0.0
-          ),
-          rate >= kernel.knobs.get_real(
-              "target_issue_rate", 0.0
-          ) ? "MET" : "MISSED"
+          target,
+          rate >= target ? "MET" : "MISSED"
       );
+    if (kernel.knobs.exists("check_issue_rate") && rate < target)
+      gzws_tb_log::error($sformatf("issue rate %0.3f is below %0.3f", rate, target));
     if (kernel.knobs.exists("target_slot_use"))
       $display(
           "FIGURE slot_use=%0.3f target=%0.3f %0s",
@@ -578,6 +580,8 @@ module tb_gzws_top;
   task automatic run_kernel(string path, string lines[$], bit check_registers = 1'b1);
     int intruders;
     int reset_at;
+    logic [31:0] id;
+    logic apb_error;
     if (!prepare_kernel(path, lines)) return;
     reset_at  = kernel.knobs.get_int("reset_at", -1);
     intruders = start_kernel();
@@ -590,6 +594,23 @@ module tb_gzws_top;
                         ));
       apply_reset(3);
       intruders = start_kernel();
+
+      // first launch beat and an APB read in the first cycle after the reset
+      launcher.no_gap = 1'b1;
+      fork
+        apb_transfer(1'b0, CSR_ID, '0, id, apb_error, 1'b1);
+        begin
+          @(negedge clk);
+          if (!launch_valid) gzws_tb_log::error("no launch beat in the first cycle after reset");
+          if (launch_ready) gzws_tb_log::error("launch beat taken in the first cycle after reset");
+          @(negedge clk);
+          if (!launch_ready)
+            gzws_tb_log::error("launch beat not taken in the second cycle after reset");
+        end
+      join
+      if (apb_error || id != ID_VALUE)
+        gzws_tb_log::error(
+            $sformatf("APB read in the first cycle after reset: %h, pslverr %b", id, apb_error));
     end
     wait_kernel();
     report_bounds();
