@@ -427,7 +427,7 @@ Kernels
      - the issue rate with quarter-full warps, one thread per lane column in
        a hashed row
    * - ``perf_issue_scattered_check``
-     - ``perf_issue_scattered`` on another seed, with ``check_issue_rate``
+     - ``perf_issue_scattered`` on further seeds, with ``check_issue_rate``
        set to the target of 0.9
    * - ``perf_collect_latency``
      - the collect latency on the issue-rate stream with every other
