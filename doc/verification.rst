@@ -138,6 +138,16 @@ instruction indices counted from 0 in file order, and directives take no PC.
 Registers are written ``r0`` and up (below ``NUM_REGS``). Immediates are
 decimal, possibly negative, or hexadecimal with ``0x``.
 
+A line ``.include PATH`` is replaced by the lines of the file PATH, which is
+relative to ``dv/tests/cases`` (for example ``.include common/alu_stream.s``).
+The directive must be the only thing on its line. The included lines are read
+as if they were written in its place, so their instructions take the next PCs,
+and their labels and directives belong to the kernel. An included file can
+include others, up to eight files deep. A label may be defined only once in a
+kernel and the files it includes. Errors give the file and line in which they
+occur. The files that kernels share are kept in ``dv/tests/cases/common`` and
+are not kernels themselves.
+
 .. list-table:: Instruction forms (*d* destination, *a*, *b*, *c* sources 0 to 2)
    :header-rows: 1
 
@@ -192,6 +202,8 @@ has a bit set only for each source the form names.
        ``rand`` (per thread, from the seed)
    * - ``.mem ADDR V0 V1 ...``
      - initial memory words from byte address ADDR
+   * - ``.include PATH``
+     - the lines of the file PATH, relative to ``dv/tests/cases``
    * - ``.memfile PATH ADDR``
      - initial memory from a file of hexadecimal words, one per line, PATH relative
        to the repository root
@@ -235,7 +247,10 @@ has a bit set only for each source the form names.
    * - ``reset_at``
      - none
      - asserts ``rst_n`` for three cycles this many cycles after the first launch,
-       resets every model and runs the kernel again from the start
+       resets every model and runs the kernel again from the start, with the
+       first launch header and an APB read of ``ID`` presented in the first
+       cycle after the reset; the header must be held for that cycle and taken
+       in the next
    * - ``target_issue_rate``, ``target_slot_use``
      - none
      - prints the measured figure against the target
@@ -255,6 +270,10 @@ has a bit set only for each source the form names.
    * - ``min_dispatch_after_stop``
      - 0
      - sub-warps that must be dispatched after their warp's STOP
+   * - ``check_issue_rate``
+     - none
+     - prints the issue rate like ``target_issue_rate`` and fails the test
+       when the rate is below this value
    * - ``check_collect_median``, ``check_collect_p99``
      - none
      - the collect-latency probe prints ``FIGURE collect_median=X target=N``
@@ -313,7 +332,9 @@ random choice in the testbench. Every test ends with the line ``PASS``, or with
      - a launch beat and an APB read presented in the first cycle after reset; the
        beat must be held one cycle and then taken
    * - ``reset_traffic``
-     - a reset in mid-kernel, then the kernel runs again and must complete correctly
+     - a reset in mid-kernel, then the kernel runs again and must complete
+       correctly, with a launch beat and an APB read in the first cycle after
+       the reset
    * - ``nest_full``
      - two full warps nest to exactly ``STACK_DEPTH`` entries, one thread leaving
        at each level, then unwind join by join
@@ -428,6 +449,9 @@ Kernels
    * - ``perf_issue_scattered``
      - the issue rate with quarter-full warps, one thread per lane column in
        a hashed row
+   * - ``perf_issue_scattered_check``
+     - ``perf_issue_scattered`` on further seeds, with ``check_issue_rate``
+       set to the target of 0.9
    * - ``perf_collect_latency``
      - the collect latency on the issue-rate stream with every other
        instruction destination-less, so writing records are taken on about
@@ -445,6 +469,91 @@ GB/T 32905-2016. ``scripts/gen_sm3_fixtures.sh`` writes the messages, their
 lengths and the expected digests into ``dv/tests/fixtures``. The digests come
 from ``openssl dgst -sm3``. Lengths sit at byte address 0x1000, messages at
 0x10000, per-thread scratch at 0x20000 and digests at 0x40000.
+
+The performance and random kernels take their common lines from the files
+below. Each kernel keeps its own masks, loads, loop counts and figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``dv/tests/cases/common``
+     - Content
+     - Included by
+   * - ``perf_warps.s``
+     - 16 warps, random values in ``r1`` to ``r7``, no dispatch or writeback
+       stalls
+     - every ``perf_`` kernel
+   * - ``alu_spread.s``
+     - copies of the random values into ``r8`` to ``r29``
+     - ``perf_issue_full``, ``perf_issue_scattered``, ``perf_collect_latency``,
+       ``perf_group_move``
+   * - ``alu_stream.s``
+     - the loop body of 28 dependency-free two-source ALU instructions, from
+       label ``stream``, into ``r32`` to ``r59``
+     - ``perf_issue_full``, ``perf_issue_scattered``, ``perf_group_move``
+   * - ``random_warps.s``
+     - random values in ``r1`` to ``r16`` and the per-thread memory pointers
+       ``r60`` and ``r61``
+     - every ``random_`` kernel
+
+``perf_issue_row`` runs its own stream of the same kind on other registers,
+and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
+destination removed.
+
+Corner cases and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+The corner cases of the specification and its reset rules are covered by the
+tests below, each of which runs on both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tests
+     - Shown by
+   * - a sub-warp with one active thread in variant C
+     - ``single_thread``, ``nest_full_stack``, ``quarter_warps``
+     - ``c_single_lane_subwarp``, and ``c_single_thread`` of the former proof
+   * - a read and a writeback on one bank in one cycle
+     - ``read_meets_write``, ``store_load_conflict``
+     - ``c_read_meets_write``, ``c_write_beats_read``,
+       ``c_bound_read_beats_write``
+   * - a warp exiting while its sub-warps sit in collectors
+     - ``exit_in_flight``
+     - ``min_dispatch_after_stop`` at the ports,
+       ``c_done_after_exit_in_collectors``
+   * - nesting to full stack depth
+     - ``nest_full_stack``, and ``nest_overflow`` one entry past it
+     - ``min_stack_depth`` in the model, ``c_stack_full``
+   * - a barrier after half the workgroup has exited
+     - ``barrier_half_exited``
+     - ``c_barrier_counts_exited``, ``c_barrier_wait_undrained``
+   * - reset alone
+     - ``reset_alone``
+     - transfers offered in reset are not taken
+   * - reset in mid-traffic
+     - ``reset_traffic``, ``random_reset``
+     - the kernel runs again from the start and its results are checked
+   * - an access in the first cycle after reset
+     - ``reset_first_cycle`` (block idle), ``reset_traffic`` and
+       ``random_reset`` (in mid-traffic)
+     - the launch beat is held one cycle and then taken, and the APB read
+       returns ``ID``
+
+The block has one reset, so a reset alone is a reset of the whole block. The
+upper half of each workgroup in ``barrier_half_exited`` exits before the first
+barrier. Whether those warps complete before or after the lower half arrives
+depends on the store latencies, but by the second barrier they have completed,
+so that barrier counts exits that happened before any warp arrived.
+
+Cover points are merged on build R only. For build C the points in the table
+were read once from the coverage data of ``single_thread``,
+``read_meets_write``, ``exit_in_flight``, ``nest_full_stack`` and
+``barrier_half_exited`` on their listed seeds, and every checker cover point
+in the table was hit.
+``c_done_after_exit_in_collectors`` held in one cycle of ``exit_in_flight`` and
+in one of ``read_meets_write``, so its margin on build C is small.
 
 Cover points
 ------------
