@@ -181,24 +181,58 @@ C. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
 stack RAM (256 x 128) to four more, 260 macros in all, through
 `syn/gzws_ram_1rw.sv`. The behavioral `rtl/gzws_ram_1rw.sv` stays the simulation
 model, and `syn/fakeram7_256x32.sv` models the macro for the gate-level check.
-The reduced build of `syn/gzws_layout.f` (4 warps of 32 threads on 8 lanes, 4
-banks, 4 collectors, 64 registers, stack 8, variant R) still synthesizes to
-145,604 cells with 32 macros, far past what routes in an hour here, so
-`make pnr` lays out the units one by one at those sizes from one config and SDC.
-The scheduler unit (3,810 cells) routes every net with no router DRC violation,
-and its setup and hold slack are +599.5 ps and +1.6 ps at the slow corner and
-+1101.7 ps and +20.8 ps at the fast corner. `make gate` started the reduced
-build's synthesized netlist from X in Icarus: every valid and ready output,
-`irq`, `apb_pready` and `apb_pslverr` leave reset known, and an APB read of the
-identity register returns its value.
+
+`make pnr` lays out the whole top of variant R at the reduced size of
+`syn/gzws_layout.f`, from the same `syn/config.mk` and `syn/constraint.sdc` as
+`make synth`: 4 warps of 32 threads on 2 lanes, 2 banks, 2 collectors, 16
+registers and a stack of 8. Two lanes is below the product range of 8 to 32.
+It is used because the datapath registers (collectors, dispatch queues, write
+skids and slots) grow with the lane count, and at 4 lanes the same build is
+73,046 cells after synthesis, far past what routes in an hour here. At this
+size each bank is 512 x 32 on two macros and the 32 x 96 stack RAM takes three,
+because `syn/gzws_ram_1rw.sv` maps every array over 2048 bits to macros.
+`PNR_UNITS` can name units to lay out alone instead. Port delays are referred
+to the clock pin of the first register-bank macro rather than to the `clk`
+port, because the registers outside the block sit on the same clock tree.
+Referred to the port, every input carried the whole insertion delay of the
+tree (about 450 ps at the slow corner) as a hold violation, and hold repair
+stopped at its buffer limit in the first attempt.
+
+| Layout at the reduced size (`make pnr`) | Slow corner (WC) | Fast corner (BC) |
+|---|---|---|
+| cells, macros and area after synthesis | 57,128, 11, 11,694 µm² | |
+| worst setup and hold slack after clock-tree synthesis | +535.1 ps, +10.9 ps | +1535.4 ps, +9.8 ps |
+| worst setup and hold slack after global route | +436.0 ps, +11.0 ps | +1508.1 ps, +21.0 ps |
+| global route | 59,104 nets, no overflow | |
+| routed nets, router DRC violations, slack after detailed routing | not measured, detailed routing did not finish in time | |
+
+The slack after clock-tree synthesis and global route was read with
+`syn/summary.tcl` from the flow's saved databases of those stages. The layout
+is of the RTL before the scheduler's held-winner change (DR25).
+
+`make gate` synthesizes the layout build with the flow's synthesis step, again
+whenever the RTL, a file list or the layout sizes change. It runs the kernel
+`random_sixteen` (seed 1) on the netlist in Verilator, then starts the netlist
+from X in Icarus and checks that every valid and ready output, `irq`,
+`apb_pready` and `apb_pslverr` is known after reset. Verilator runs the netlist
+on `syn/gzws_gate_cells.v`, nonblocking models of the two flop cells that the
+netlist uses, because it evaluates the library's flop tables as blocking
+updates in one block, and a flop could then take the value that its upstream
+flop loads at the same edge. Icarus keeps the library's own cell models. On the
+current RTL at the layout size (57,694 cells, 11 macros), the kernel passes and
+every control output is known after reset (run through `syn/gate.sh`, the
+recipe of `make gate`).
 
 ## Known issues
 
-- Layout (`make pnr`) has passed for the scheduler unit only. The operand
-  unit (38,150 cells, 32 macros) stopped at clock-tree synthesis with a hold
-  violation of -369.5 ps on the macros' write-data pins after the repair
-  buffer limit was reached, after one attempt, and the other units have not
-  been laid out. 400 MHz is therefore shown before placement only.
+- Layout (`make pnr`) of the whole top at the reduced size has not passed:
+  its second attempt reached detailed routing, which had not finished when
+  these figures were taken, so routed nets, router DRC violations and the
+  slack after routing are not measured. After global route the setup slack is
+  +436.0 ps and the hold slack +11.0 ps at the slow corner (+1508.1 ps and
+  +21.0 ps at the fast corner). The first attempt stopped at clock-tree
+  synthesis, with inputs carrying the clock tree's insertion delay as hold
+  violations. 400 MHz is therefore shown before detailed routing only.
 - The scheduler's wait-bound proof fails (`make formal`,
   `gzws_scheduler_wait.sby`, listed as known failing). From reset, with the
   limits at 4 and 2 and every head at the ALU, a ready warp is picked only
