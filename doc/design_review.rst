@@ -38,8 +38,8 @@ assertions in ``dv/checkers``.
      - Credits are 32 for the ALU, MUL and SFU and 128 for the LSU, and an
        elaboration check requires each to be at least ROWS.
      - ``perf_issue_full``, ``perf_issue_row``; elaboration check in
-       ``gzws_scheduler`` (the ROWS = 16 build is part of the parameter sweep,
-       not run yet)
+       ``gzws_scheduler``; the ROWS = 16 builds of ``make sweep``
+       (``sixteen_rows``, both variants)
    * - DR3
      - A loop's back-edge branch is still out when its fall-through reaches
        the buffer head. Popping then loses the threads that left the loop in
@@ -105,7 +105,8 @@ assertions in ``dv/checkers``.
        wide and shifts record layouts.
      - minor
      - Row fields are at least one bit wide and tied to zero.
-     - lint of the ROWS = 1 build is part of the parameter sweep, not run yet
+     - lint and tests of the ROWS = 1 builds in ``make sweep`` (``one_row``,
+       both variants)
    * - DR12
      - A ready that is low in reset yet accepts a launch in the first cycle
        after reset needs a combinational gate with rst_n.
@@ -125,7 +126,8 @@ assertions in ``dv/checkers``.
      - minor
      - Targets are measured on the shipped builds and the sweep reports the
        two-bank figure.
-     - parameter sweep, not run yet
+     - ``make sweep`` (``two_banks``, build R): 0.656 at full masks and 0.619
+       at one-row masks
    * - DR15
      - A popped entry below the base could match a stale rpc, because the
        stack word had no value for "no rpc".

@@ -88,7 +88,10 @@ builds into Yosys and fails on any latch, combinational loop, undriven wire or
 multiply driven net. `make formal` runs the SymbiYosys checks, `make coverage`
 merges the coverage data of every test of both builds, and `make mutants` runs
 the mutant table. `make synth`, `make pnr` and `make gate` run the flow and the
-gate-level check outside CI.
+gate-level check outside CI, and so does `make sweep`, which builds the
+top-level testbench at the parameter points of `dv/tests/sweep.list` (both ends
+of every range of the specification, on both variants) and runs the tests
+listed for each point.
 
 The testbench binaries carry line, branch and cover-point coverage, so
 `make coverage` after `make test` reports on the runs that `make test` made
@@ -126,6 +129,7 @@ the test lists, and checked against the target where the kernel sets one.
 | collect latency 99th percentile at full load (full, one-row, scattered masks) | 6 cycles or less | 4, 5, 3 | 4, 5, 5 | `make test` (`perf_issue_*`) |
 | collect latency median and 99th percentile in the operand-path testbench, writes on half of the cycles | 2 and 6 | 2 and 4 | 2 and 4 | `make test` (`operand`, `operand_c`) |
 | sub-warp rate of the operand path alone | 0.9 | 0.994 | 1.000 | `make test` (`operand`, `operand_c`) |
+| issue rate with two banks per lane (bounded at 0.67 by three reads on two banks), full and one-row masks | | 0.656 and 0.619 | | `make sweep` (`two_banks`) |
 | issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 95.2 % | 96.0 % | `make test` (`perf_slot_use`) |
 | issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 1.000, 0.999, 1.000 | `make perf-groups` |
 | the same, one-row masks | 0.9 | | 0.942, 0.943, 0.939, 0.946 | `make perf-groups` |
@@ -246,8 +250,14 @@ recipe of `make gate`).
   is bounded by some larger figure, nor that it is bounded at all.
 - The scattered-mask issue rate of build C (0.901 to 0.911 over five seeds) is
   close to its target.
-- The parameter sweep (including the ROWS = 1, ROWS = 16 and two-bank builds)
-  is not run.
+- `make sweep` has not finished on one commit. Its 8 points and 12 builds all
+  passed before the scheduler change of DR25 (9 builds, 105 runs). After it,
+  `min` (both variants), `two_banks`, `eight_rows` and `wide_lanes` have run
+  and pass, except that `perf_issue_row` at `two_banks` misses the kernel's
+  own collect-latency check (99th percentile 8 against 6, a limit that the
+  specification sets for the shipped builds only), listed as a known failure.
+  `max`, `one_row`, `sixteen_rows` and `odd_sizes` were not run again. SM3
+  runs at the shipped builds only.
 - The new write-slot module has no row in the mutant table, because no row's
   line was gone after the change and new rows are drawn only to refill the
   table.
