@@ -1,8 +1,14 @@
 #!/usr/bin/env bash
-# usage: mutants_draw.sh [SIZE]
+# usage: mutants_draw.sh [--since REV] [SIZE [FILE...]]
 set -euo pipefail
 
+since=
+if [ "${1:-}" = --since ]; then
+  since=$2
+  shift 2
+fi
 size=${1:-30}
+[ $# -gt 0 ] && shift
 table=dv/mutants/mutants.tsv
 fallback_test=random_mixed
 
@@ -135,12 +141,35 @@ if ! ls build/test/*.dat > /dev/null 2>&1; then
 fi
 
 # candidate lines: file, line, kind, operators that apply, text
-mapfile -t files < <(ls rtl/gzws_*.sv | grep -v -e '/gzws_pkg.sv$' -e '/gzws_top.sv$')
+if [ $# -gt 0 ]; then
+  files=("$@")
+else
+  mapfile -t files < <(ls rtl/gzws_*.sv | grep -v -e '/gzws_pkg.sv$' -e '/gzws_top.sv$')
+fi
 [ "${#files[@]}" -gt 0 ] || { echo "no unit files in rtl/" >&2; exit 1; }
+for file in "${files[@]}"; do
+  [ -f "$file" ] || { echo "no file $file" >&2; exit 1; }
+done
 awk -F '\t' 'NR > 1 { print $2 "\t" $3 }' "$table" > "$work/taken"
-awk -v taken_file="$work/taken" "$operators"'
+
+# with --since, only lines added or changed after REV are drawn
+: > "$work/changed"
+if [ -n "$since" ]; then
+  for file in "${files[@]}"; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" '
+      /^@@/ {
+        split(substr($3, 2), range, ",")
+        count = (range[2] == "" ? 1 : range[2] + 0)
+        for (n = range[1]; n < range[1] + count; n++) print file "\t" n
+      }'
+  done > "$work/changed"
+  [ -s "$work/changed" ] || { echo "no lines changed since $since" >&2; exit 1; }
+fi
+awk -v taken_file="$work/taken" -v changed_file="$work/changed" "$operators"'
   FILENAME == taken_file { taken[$0] = 1; next }
+  FILENAME == changed_file { changed[$0] = 1; limited = 1; next }
   {
+    if (limited && !((FILENAME "\t" FNR) in changed)) next
     text = trim($0)
     if (text == "" || text ~ /^(\/\/|\/\*|\*)/ || text ~ /\/\/|"/) next
     if (text ~ /^(input|output|inout|logic|wire|reg|parameter|localparam|typedef|module|endmodule|import|function|endfunction|task|endtask|genvar|bind|for|`)([^A-Za-z0-9_]|$)/) next
@@ -150,7 +179,7 @@ awk -v taken_file="$work/taken" "$operators"'
     for (op = 1; op <= 18; op++) if (mutate(text, op) != "") ops = ops (ops == "" ? "" : ",") op
     if (ops == "") next
     print FILENAME "\t" FNR "\t" kind_of(text) "\t" ops "\t" text
-  }' "$work/taken" "${files[@]}" > "$work/candidates"
+  }' "$work/taken" "$work/changed" "${files[@]}" > "$work/candidates"
 
 # Draw so that half the table is control logic, and spread the rows over the files by
 # taking each next line from the file with the fewest rows so far.
