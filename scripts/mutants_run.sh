@@ -17,6 +17,20 @@ mutated_copy() {
     "$file"
 }
 
+# A survivor with an eqy script in dv/mutants/eqy is checked for equivalence with the
+# original, which eqy reads from rtl/ while the mutated file is its gate. The check runs
+# in the mutant's own job, so the proofs of several survivors run side by side.
+prove_equivalent() {
+  local id=$1 file=$2 line=$3 new=$4 dir=build/mutants/eqy/$1
+  [ -f "dv/mutants/eqy/$id.eqy" ] || return 1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  mutated_copy "$file" "$line" "$new" > "$dir/gate.sv"
+  cp "dv/mutants/eqy/$id.eqy" "$dir/"
+  (cd "$dir" && timeout "$MUTANT_TIMEOUT" eqy -j 2 -f "$id.eqy" > eqy.log 2>&1) &&
+    grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
+}
+
 # one mutant: copy, apply, build and run its test
 run_one() {
   local work=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -36,7 +50,12 @@ run_one() {
   fi
   result=$(cat "$dir/build/test/$test.result")
   case $result in
-    pass) outcome=survived ;;
+    pass)
+      outcome=survived
+      if prove_equivalent "$id" "$file" "$line" "$new"; then
+        outcome=equivalent
+      fi
+      ;;
     fail) outcome=killed ;;
     build-error) outcome="build error" ;;
     timeout) outcome=time-out ;;
@@ -46,19 +65,6 @@ run_one() {
   cp "$dir/build/test/$test.log" "build/mutants/$id.log"
   echo "$outcome" > "$work/$id.outcome"
   rm -rf "$dir"
-}
-
-# a survivor with an eqy script in dv/mutants/eqy is checked for equivalence with the
-# original, which eqy reads from rtl/ while the mutated file is its gate
-prove_equivalent() {
-  local id=$1 file=$2 line=$3 new=$4 dir=build/mutants/eqy/$1
-  [ -f "dv/mutants/eqy/$id.eqy" ] || return 1
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  mutated_copy "$file" "$line" "$new" > "$dir/gate.sv"
-  cp "dv/mutants/eqy/$id.eqy" "$dir/"
-  (cd "$dir" && timeout "$MUTANT_TIMEOUT" eqy -f "$id.eqy" > eqy.log 2>&1) &&
-    grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
 }
 
 [ -f "$table" ] || { echo "missing $table" >&2; exit 1; }
@@ -97,7 +103,7 @@ while IFS=$'\t' read -r id file line old new test; do
 done < "$work/rows"
 
 # mutants in parallel, each building with two jobs
-export -f run_one mutated_copy
+export -f run_one mutated_copy prove_equivalent
 if [ -s "$work/runnable" ]; then
   awk -F '\t' '{ for (i = 1; i <= 6; i++) printf "%s%c", (i <= NF ? $i : ""), 0 }' "$work/runnable" |
     xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ "$work"
@@ -109,22 +115,25 @@ if [ "$(awk -F '\t' 'NR > 1 && $1 != ""' "$waived" 2>/dev/null | wc -l)" -gt 2 ]
   exit 1
 fi
 killed=0
+equivalent=0
+waived_count=0
 survived=0
 not_run=0
-unwaived=0
 printf '%-6s %-32s %-22s %s\n' id line test outcome
 while IFS=$'\t' read -r id file line old new test; do
   outcome=$(cat "$work/$id.outcome" 2> /dev/null || echo "no outcome")
   case $outcome in
     killed) killed=$((killed + 1)) ;;
+    equivalent)
+      equivalent=$((equivalent + 1))
+      outcome="survived, proved equivalent by eqy"
+      ;;
     survived)
-      survived=$((survived + 1))
-      if prove_equivalent "$id" "$file" "$line" "$new"; then
-        outcome="survived, proved equivalent by eqy"
-      elif awk -F '\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waived" 2>/dev/null; then
+      if awk -F '\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waived" 2>/dev/null; then
+        waived_count=$((waived_count + 1))
         outcome="survived, waived"
       else
-        unwaived=$((unwaived + 1))
+        survived=$((survived + 1))
       fi
       ;;
     *) not_run=$((not_run + 1)) ;;
@@ -132,5 +141,5 @@ while IFS=$'\t' read -r id file line old new test; do
   printf '%-6s %-32s %-22s %s\n' "$id" "$(basename "$file"):$line" "$test" "$outcome"
 done < "$work/rows"
 echo "logs in build/mutants/"
-echo "$killed killed, $survived survived, $not_run not run"
-[ "$unwaived" -eq 0 ] && [ "$not_run" -eq 0 ]
+echo "$killed killed, $equivalent proved equivalent, $waived_count waived, $survived survived, $not_run not run"
+[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]
