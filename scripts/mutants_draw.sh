@@ -11,6 +11,8 @@ size=${1:-30}
 [ $# -gt 0 ] && shift
 table=dv/mutants/mutants.tsv
 fallback_test=random_mixed
+# a test that took longer in its last run is not chosen, so make mutants keeps its CI time
+test_cpu_limit=${MUTANT_TEST_CPU:-120}
 
 # fault operators, tried in this order
 read -r -d '' operators <<'AWK' || true
@@ -74,8 +76,11 @@ test_for() {
     reconv_stack | reconv_barrier) unit=reconv ;;
   esac
   [ -d "dv/units/$unit" ] || unit=
-  awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-$fallback_test}" '
+  awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-$fallback_test}" \
+    -v slow_file="$work/slow" '
+    FILENAME == slow_file { slow[$0] = 1; next }
     FNR == 1 { test = FILENAME; sub(/.*\//, "", test); sub(/\.dat$/, "", test) }
+    test in slow { nextfile }
     index($0, "\001f\002" file "\001") && match($0, /\001S\002[0-9]+(-[0-9]+)?/) {
       split(substr($0, RSTART + 3, RLENGTH - 3), range, "-")
       first = range[1] + 0
@@ -92,7 +97,7 @@ test_for() {
         if (runs[test] > most || runs[test] == most && test < best) { best = test; most = runs[test] }
       }
       print (best == "" ? fallback : best)
-    }' build/test/*.dat
+    }' "$work/slow" build/test/*.dat
 }
 
 seeded_random() {
@@ -213,6 +218,12 @@ for kind in control data; do
       }' >> "$work/drawn"
 done
 [ -s "$work/drawn" ] || { echo "no candidate lines left" >&2; exit 1; }
+
+# tests too slow to be chosen, from the processor time that Verilator reports
+for log in build/test/*.log; do
+  awk -v limit="$test_cpu_limit" '/Verilator: cpu / { cpu = $4 } END { exit !(cpu > limit) }' "$log" &&
+    basename "$log" .log
+done > "$work/slow" || true
 
 # one operator per line, chosen from its text
 next_id=$(awk -F '\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
