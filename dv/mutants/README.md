@@ -19,7 +19,7 @@ The test key also selects the build. A top-level key ends in `-c` when the entry
 
 ## Drawing rows
 
-`scripts/mutants_draw.sh SIZE` brings the table to SIZE rows (30 by default). It draws from the unit files in `rtl/` (the package and the top level are excluded), and lines are shuffled by `shuf` with a fixed random source, so a draw repeats on the same tree. New rows are drawn so that half of the table is control logic (`if` and `case` conditions, assignments to state, valid, ready and enable signals), and each next line is taken from the file with the fewest rows so far. Each line gets one fault from this list, chosen from the line text:
+`scripts/mutants_draw.sh SIZE` brings the table to SIZE rows (30 by default). It draws from the unit files in `rtl/` (the package and the top level are excluded), and lines are shuffled by `shuf` with a fixed random source, so a draw repeats on the same tree. Files named after SIZE limit the draw to those files, and `--since REV` limits it further to the lines added or changed since that revision, so a unit that was added or rewritten gets rows of its own (`scripts/mutants_draw.sh --since ca5346e 33 rtl/gzws_write_slots.sv`). New rows are drawn so that half of the table is control logic (`if` and `case` conditions, assignments to state, valid, ready and enable signals), and each next line is taken from the file with the fewest rows so far. Each line gets one fault from this list, chosen from the line text:
 
 | Operator | Fault |
 |---|---|
@@ -44,8 +44,10 @@ Rows are only added by later draws. Before it draws, the script checks every row
 |---|---|
 | killed | the test failed, including by its own cycle watchdog or an assertion |
 | survived | the test passed with the fault in place |
+| proved equivalent | the test passed and eqy proved the mutated file equivalent to the original |
+| waived | the test passed and `waived.tsv` gives the reason |
 | build error | the mutant did not compile |
 | time-out | the wall-clock limit (`MUTANT_TIMEOUT`, 600 s) ran out |
 | line gone | the line no longer holds the old text |
 
-The run ends with `N killed, N survived, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`, run on survivors only). At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
+The run ends with `N killed, N proved equivalent, N waived, N survived, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`). The proof runs only when the mutant survives its test, in the same job, and reads the original file from `rtl/` as gold and the mutated file as gate. At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
