@@ -5,7 +5,10 @@ set -euo pipefail
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 jobs=${MUTANT_JOBS:-$(nproc)}
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
+# A mutant that hangs a long kernel is caught only by the testbench's cycle watchdog,
+# which takes about 11 minutes of processor time for perf_issue_full, and a wall-clock
+# time-out is no kill, so the limit is that of make test.
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
 
 # the copies share the object cache of this tree, which make test has filled
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
@@ -102,10 +105,14 @@ while IFS=$'\t' read -r id file line old new test; do
   esac
 done < "$work/rows"
 
-# mutants in parallel, each building with two jobs
+# mutants in parallel, each building with two jobs, those of the slowest tests first
 export -f run_one mutated_copy prove_equivalent
 if [ -s "$work/runnable" ]; then
-  awk -F '\t' '{ for (i = 1; i <= 6; i++) printf "%s%c", (i <= NF ? $i : ""), 0 }' "$work/runnable" |
+  while IFS=$'\t' read -r id file line old new test; do
+    awk '/Verilator: cpu / { cpu = $4 } END { printf "%d\t", cpu }' "build/test/$test.log"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+  done < "$work/runnable" | sort -t $'\t' -k1,1nr -s | cut -f2- |
+    awk -F '\t' '{ for (i = 1; i <= 6; i++) printf "%s%c", (i <= NF ? $i : ""), 0 }' |
     xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ "$work"
 fi
 

@@ -32,13 +32,13 @@ The test key also selects the build. A top-level key ends in `-c` when the entry
 | bitwise | `&` and `\|` swapped |
 | index | `[i]` to `[i + 1]` |
 
-The test of a new row comes from the coverage data of the last `make test`. It is the unit testbench of the file when that testbench runs the line (the operand testbench covers the collector, bank arbiter and register file, the reconvergence testbench the stack and barrier), otherwise the test that runs the innermost statement block around the line most often, on either build. A line outside procedural code, which carries no coverage point, goes to the unit testbench or to `random_mixed`.
+The test of a new row comes from the coverage data of the last `make test`. It is the unit testbench of the file when that testbench runs the line (the operand testbench covers the collector, bank arbiter and register file, the reconvergence testbench the stack and barrier), otherwise the test that runs the innermost statement block around the line most often, on either build. A test whose last run took more than `MUTANT_TEST_CPU` seconds of processor time (120 by default, as Verilator reports it in the test log) is not chosen, which keeps the SM3 kernels and the build-C operand testbench out of `make mutants`. A line outside procedural code, which carries no coverage point, goes to the unit testbench or to `random_mixed`.
 
 Rows are only added by later draws. Before it draws, the script checks every row against its file. When the old text is no longer at its line but stands at exactly one other line of the same file, the row moves to that line. When the text is gone, or stands at more than one line, the row leaves the table. A row also leaves the table when its mutant does not build. The table is committed before any run.
 
 ## Running
 
-`make mutants` runs every row, and `scripts/mutants_run.sh ID...` runs the rows named. Each test must first pass on the unmodified tree, and those runs are the results of `make test` when they are current, so they are not repeated. The rows of a test that fails there are reported as not run. Every mutant is then built in its own copy of `rtl/`, `dv/`, `scripts/` and the Makefile, `MUTANT_JOBS` at a time (the processor count by default). The copies share the tree's compiler cache (`build/ccache`), so a mutant compiles only the few generated files that its fault changes. Logs go to `build/mutants/`.
+`make mutants` runs every row, and `scripts/mutants_run.sh ID...` runs the rows named. Each test must first pass on the unmodified tree, and those runs are the results of `make test` when they are current, so they are not repeated. The rows of a test that fails there are reported as not run. Every mutant is then built in its own copy of `rtl/`, `dv/`, `scripts/` and the Makefile, `MUTANT_JOBS` at a time (the processor count by default), starting with the rows whose test took the most processor time in its unmutated run. The copies share the tree's compiler cache (`build/ccache`), so a mutant compiles only the few generated files that its fault changes. Logs go to `build/mutants/`.
 
 | Outcome | Meaning |
 |---|---|
@@ -47,7 +47,9 @@ Rows are only added by later draws. Before it draws, the script checks every row
 | proved equivalent | the test passed and eqy proved the mutated file equivalent to the original |
 | waived | the test passed and `waived.tsv` gives the reason |
 | build error | the mutant did not compile |
-| time-out | the wall-clock limit (`MUTANT_TIMEOUT`, 600 s) ran out |
+| time-out | the wall-clock limit (`MUTANT_TIMEOUT`, 1800 s, the limit of `make test`) ran out |
 | line gone | the line no longer holds the old text |
+
+A mutant that hangs a kernel is killed by the testbench's cycle watchdog, which M031 reaches after about 11 minutes of processor time on `perf_issue_full-c`, so the wall-clock limit is not lower than that of `make test`.
 
 The run ends with `N killed, N proved equivalent, N waived, N survived, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`). The proof runs only when the mutant survives its test, in the same job, and reads the original file from `rtl/` as gold and the mutated file as gate. At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
