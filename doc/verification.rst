@@ -916,6 +916,80 @@ The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line
 faults, each applied to a copy of the tree and run against the test named in
 its row. ``dv/mutants/README.md`` describes the draw and the run.
 
+The first 30 rows were drawn across the units, half of them in control logic.
+Later draws added rows M031 to M037 on the write slots and on the lines of the
+writeback unit and the collector that changed with the forwarded operand path
+(``scripts/mutants_draw.sh --since ca5346e`` with the table sizes 33, 35 and
+37 and one file each). They were run with ``scripts/mutants_run.sh`` and
+every one was killed by its test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Caught by
+   * - M031
+     - the slot push of slice 0 never cleared, so it sticks once set
+     - ``perf_issue_full-c``
+     - the cycle watchdog at cycle 200007, with no warp done
+   * - M032
+     - a slot queue filled by every record that needs it, taken or not
+     - ``perf_issue_full-c``
+     - the writeback checker, a bank write matching no taken record
+   * - M033
+     - the launch write wait never cleared, so every launch write is overdue
+     - ``perf_issue_scattered``
+     - ``a_launch_free_bank``
+   * - M034
+     - every written record needs every bank of its slices
+     - ``random_mixed``
+     - the writeback checker, a bank write matching no taken record
+   * - M035
+     - a port's retirement tail moved by the next port's acceptance
+     - ``perf_issue_scattered``
+     - ``a_credit_return_charged``
+   * - M036
+     - forwarded read data given to the next source
+     - ``operand``
+     - the operand compare against the model
+   * - M037
+     - operands zeroed on the valid lanes instead of the invalid ones
+     - ``operand``
+     - the operand compare against the model
+
+M031 first ran into the earlier wall-clock limit of 600 s before its
+watchdog fired, and was killed when run again with the limit of
+``make test``, which is now the default. The first 30 rows were not run again
+after the new rows were added, except M028 for its proof.
+
+Three survivors of the first 30 rows are resolved without a killing test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Resolution
+   * - M026
+     - ``>`` made ``>=`` in the elaboration-time search for the largest unit
+       credit limit
+     - proved equivalent by eqy on build R
+   * - M028
+     - the fetch-group logic elaborated on build R, which has one group
+     - proved equivalent by eqy on build R; build C has four groups and
+       elaborates the same logic either way
+   * - M023
+     - the completion arbiter of the reconvergence unit stops rotating
+     - waived, reason in ``dv/mutants/waived.tsv``
+
+The proof of M028 first runs ``opt -full`` and ``opt_dff -sat`` on both
+designs. In the mutant the active-group register is reset to every warp and
+never loaded, because with one group the next group always equals the current
+one, so ``opt_dff`` replaces it by that constant, which is the tie-off of the
+original. Without these passes eqy finds no match for the register and fails.
+
 One further deliberate test bug was run by hand, outside ``make mutants``, to
 show that ``sfu_starvation`` catches a warp starved of unit credits. The tree
 was copied outside the repository and one line of ``rtl/gzws_scheduler.sv``
