@@ -110,9 +110,10 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # A row whose old text has left its line moves to the one other line of its file that
-# holds the text, and leaves the table when there is none or more than one.
+# holds the text. When there is none or more than one, its line becomes "gone" and the
+# row stays, so no id is reused and the run reports it.
 awk -F '\t' -v OFS='\t' "$operators"'
-  NR == 1 { print; next }
+  NR == 1 || $3 == "gone" { print; next }
   {
     file = $2
     if (!(file in loaded)) {
@@ -130,7 +131,9 @@ awk -F '\t' -v OFS='\t' "$operators"'
       $3 = at
       print
     } else {
-      print $1 " removed, its line is gone" > "/dev/stderr"
+      print $1 " is gone from " file > "/dev/stderr"
+      $3 = "gone"
+      print
     }
   }' "$table" > "$work/table"
 cp "$work/table" "$table"

@@ -41,7 +41,7 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv scripts Makefile "$dir"
   if [ "$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[ \t]*//' -e 's/[ \t\r]*$//')" != "$old" ]; then
-    echo "line gone" > "$work/$id.outcome"
+    echo "line changed, not relocated" > "$work/$id.outcome"
     return
   fi
   mutated_copy "$dir/$file" "$line" "$new" > "$dir/$file.mutant"
@@ -93,10 +93,14 @@ fi
 baselines=()
 while read -r test; do
   baselines+=("build/test/$test.result")
-done < <(cut -f6 "$work/rows" | sort -u)
+done < <(awk -F '\t' '$3 != "gone" { print $6 }' "$work/rows" | sort -u)
 make --no-print-directory -k -j "$jobs" "${baselines[@]}" > "$work/baselines.log" 2>&1 || true
 : > "$work/runnable"
 while IFS=$'\t' read -r id file line old new test; do
+  if [ "$line" = gone ]; then
+    echo "line gone" > "$work/$id.outcome"
+    continue
+  fi
   base=$(cat "build/test/$test.result" 2> /dev/null || echo "no such test")
   case $base in
     pass) printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >> "$work/runnable" ;;
@@ -125,6 +129,7 @@ killed=0
 equivalent=0
 waived_count=0
 survived=0
+gone=0
 not_run=0
 printf '%-6s %-32s %-22s %s\n' id line test outcome
 while IFS=$'\t' read -r id file line old new test; do
@@ -143,10 +148,11 @@ while IFS=$'\t' read -r id file line old new test; do
         survived=$((survived + 1))
       fi
       ;;
+    "line gone") gone=$((gone + 1)) ;;
     *) not_run=$((not_run + 1)) ;;
   esac
   printf '%-6s %-32s %-22s %s\n' "$id" "$(basename "$file"):$line" "$test" "$outcome"
 done < "$work/rows"
 echo "logs in build/mutants/"
-echo "$killed killed, $equivalent proved equivalent, $waived_count waived, $survived survived, $not_run not run"
+echo "$killed killed, $equivalent proved equivalent, $waived_count waived, $survived survived, $gone gone, $not_run not run"
 [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]
