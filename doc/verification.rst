@@ -964,6 +964,13 @@ watchdog fired, and was killed when run again with the limit of
 ``make test``, which is now the default. The first 30 rows were not run again
 after the new rows were added, except M028 for its proof.
 
+The reconvergence unit's arbiters, its trap and completion reports and its
+stack access were later moved into ``gzws_rr_pick``, ``gzws_reconv_report``,
+``gzws_reconv_merge`` and a changed ``gzws_reconv_stack``. The text of M022,
+M023, M024 and M025 left its file, so those rows are marked gone, and M020,
+M021 and the scheduler rows M027 to M029 moved to new lines. The new files
+have no rows yet.
+
 Three survivors of the first 30 rows are resolved without a killing test.
 
 .. list-table::
@@ -982,7 +989,8 @@ Three survivors of the first 30 rows are resolved without a killing test.
        elaborates the same logic either way
    * - M023
      - the completion arbiter of the reconvergence unit stops rotating
-     - waived, reason in ``dv/mutants/waived.tsv``
+     - waived while its line existed, because the interface gives no order
+       between the completions of different warps; now gone
 
 The proof of M028 first runs ``opt -full`` and ``opt_dff -sat`` on both
 designs. In the mutant the active-group register is reset to every warp and

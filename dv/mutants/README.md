@@ -34,7 +34,7 @@ The test key also selects the build. A top-level key ends in `-c` when the entry
 
 The test of a new row comes from the coverage data of the last `make test`. It is the unit testbench of the file when that testbench runs the line (the operand testbench covers the collector, bank arbiter and register file, the reconvergence testbench the stack and barrier), otherwise the test that runs the innermost statement block around the line most often, on either build. A test whose last run took more than `MUTANT_TEST_CPU` seconds of processor time (120 by default, as Verilator reports it in the test log) is not chosen, which keeps the SM3 kernels and the build-C operand testbench out of `make mutants`. A line outside procedural code, which carries no coverage point, goes to the unit testbench or to `random_mixed`.
 
-Rows are only added by later draws. Before it draws, the script checks every row against its file. When the old text is no longer at its line but stands at exactly one other line of the same file, the row moves to that line. When the text is gone, or stands at more than one line, the row leaves the table. A row also leaves the table when its mutant does not build. The table is committed before any run.
+Rows are only added by later draws. Before it draws, the script checks every row against its file. When the old text is no longer at its line but stands at exactly one other line of the same file, the row moves to that line. When the text is gone, or stands at more than one line, the line column of the row becomes `gone`. The row stays in the table, so its id is not reused, and a run reports it without running it. A row whose text stands at more than one line can be moved by hand to the line with the same surroundings before the script is run. A row leaves the table only when its mutant does not build. The table is committed before any run.
 
 ## Running
 
@@ -48,8 +48,9 @@ Rows are only added by later draws. Before it draws, the script checks every row
 | waived | the test passed and `waived.tsv` gives the reason |
 | build error | the mutant did not compile |
 | time-out | the wall-clock limit (`MUTANT_TIMEOUT`, 1800 s, the limit of `make test`) ran out |
-| line gone | the line no longer holds the old text |
+| line gone | the row is marked `gone` in the table |
+| line changed, not relocated | the line no longer holds the old text, and the draw script has not been run since |
 
 A mutant that hangs a kernel is killed by the testbench's cycle watchdog, which M031 reaches after about 11 minutes of processor time on `perf_issue_full-c`, so the wall-clock limit is not lower than that of `make test`.
 
-The run ends with `N killed, N proved equivalent, N waived, N survived, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`). The proof runs only when the mutant survives its test, in the same job, and reads the original file from `rtl/` as gold and the mutated file as gate. At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
+The run ends with `N killed, N proved equivalent, N waived, N survived, N gone, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row that is not gone could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`). The proof runs only when the mutant survives its test, in the same job, and reads the original file from `rtl/` as gold and the mutated file as gate. At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
