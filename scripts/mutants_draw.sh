@@ -73,7 +73,7 @@ test_for() {
   unit=${unit#gzws_}
   case $unit in
     collector | bank_arbiter | regfile) unit=operand ;;
-    reconv_stack | reconv_barrier) unit=reconv ;;
+    reconv_stack | reconv_barrier | reconv_report | reconv_merge) unit=reconv ;;
   esac
   [ -d "dv/units/$unit" ] || unit=
   awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-$fallback_test}" \
