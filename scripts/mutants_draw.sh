@@ -1,10 +1,18 @@
 #!/usr/bin/env bash
-# usage: mutants_draw.sh [SIZE]
+# usage: mutants_draw.sh [--since REV] [SIZE [FILE...]]
 set -euo pipefail
 
+since=
+if [ "${1:-}" = --since ]; then
+  since=$2
+  shift 2
+fi
 size=${1:-30}
+[ $# -gt 0 ] && shift
 table=dv/mutants/mutants.tsv
 fallback_test=random_mixed
+# a test that took longer in its last run is not chosen, so make mutants keeps its CI time
+test_cpu_limit=${MUTANT_TEST_CPU:-120}
 
 # fault operators, tried in this order
 read -r -d '' operators <<'AWK' || true
@@ -65,11 +73,14 @@ test_for() {
   unit=${unit#gzws_}
   case $unit in
     collector | bank_arbiter | regfile) unit=operand ;;
-    reconv_stack | reconv_barrier) unit=reconv ;;
+    reconv_stack | reconv_barrier | reconv_report | reconv_merge) unit=reconv ;;
   esac
   [ -d "dv/units/$unit" ] || unit=
-  awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-$fallback_test}" '
+  awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-$fallback_test}" \
+    -v slow_file="$work/slow" '
+    FILENAME == slow_file { slow[$0] = 1; next }
     FNR == 1 { test = FILENAME; sub(/.*\//, "", test); sub(/\.dat$/, "", test) }
+    test in slow { nextfile }
     index($0, "\001f\002" file "\001") && match($0, /\001S\002[0-9]+(-[0-9]+)?/) {
       split(substr($0, RSTART + 3, RLENGTH - 3), range, "-")
       first = range[1] + 0
@@ -86,7 +97,7 @@ test_for() {
         if (runs[test] > most || runs[test] == most && test < best) { best = test; most = runs[test] }
       }
       print (best == "" ? fallback : best)
-    }' build/test/*.dat
+    }' "$work/slow" build/test/*.dat
 }
 
 seeded_random() {
@@ -99,9 +110,10 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # A row whose old text has left its line moves to the one other line of its file that
-# holds the text, and leaves the table when there is none or more than one.
+# holds the text. When there is none or more than one, its line becomes "gone" and the
+# row stays, so no id is reused and the run reports it.
 awk -F '\t' -v OFS='\t' "$operators"'
-  NR == 1 { print; next }
+  NR == 1 || $3 == "gone" { print; next }
   {
     file = $2
     if (!(file in loaded)) {
@@ -119,7 +131,9 @@ awk -F '\t' -v OFS='\t' "$operators"'
       $3 = at
       print
     } else {
-      print $1 " removed, its line is gone" > "/dev/stderr"
+      print $1 " is gone from " file > "/dev/stderr"
+      $3 = "gone"
+      print
     }
   }' "$table" > "$work/table"
 cp "$work/table" "$table"
@@ -135,12 +149,35 @@ if ! ls build/test/*.dat > /dev/null 2>&1; then
 fi
 
 # candidate lines: file, line, kind, operators that apply, text
-mapfile -t files < <(ls rtl/gzws_*.sv | grep -v -e '/gzws_pkg.sv$' -e '/gzws_top.sv$')
+if [ $# -gt 0 ]; then
+  files=("$@")
+else
+  mapfile -t files < <(ls rtl/gzws_*.sv | grep -v -e '/gzws_pkg.sv$' -e '/gzws_top.sv$')
+fi
 [ "${#files[@]}" -gt 0 ] || { echo "no unit files in rtl/" >&2; exit 1; }
+for file in "${files[@]}"; do
+  [ -f "$file" ] || { echo "no file $file" >&2; exit 1; }
+done
 awk -F '\t' 'NR > 1 { print $2 "\t" $3 }' "$table" > "$work/taken"
-awk -v taken_file="$work/taken" "$operators"'
+
+# with --since, only lines added or changed after REV are drawn
+: > "$work/changed"
+if [ -n "$since" ]; then
+  for file in "${files[@]}"; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" '
+      /^@@/ {
+        split(substr($3, 2), range, ",")
+        count = (range[2] == "" ? 1 : range[2] + 0)
+        for (n = range[1]; n < range[1] + count; n++) print file "\t" n
+      }'
+  done > "$work/changed"
+  [ -s "$work/changed" ] || { echo "no lines changed since $since" >&2; exit 1; }
+fi
+awk -v taken_file="$work/taken" -v changed_file="$work/changed" "$operators"'
   FILENAME == taken_file { taken[$0] = 1; next }
+  FILENAME == changed_file { changed[$0] = 1; limited = 1; next }
   {
+    if (limited && !((FILENAME "\t" FNR) in changed)) next
     text = trim($0)
     if (text == "" || text ~ /^(\/\/|\/\*|\*)/ || text ~ /\/\/|"/) next
     if (text ~ /^(input|output|inout|logic|wire|reg|parameter|localparam|typedef|module|endmodule|import|function|endfunction|task|endtask|genvar|bind|for|`)([^A-Za-z0-9_]|$)/) next
@@ -150,7 +187,7 @@ awk -v taken_file="$work/taken" "$operators"'
     for (op = 1; op <= 18; op++) if (mutate(text, op) != "") ops = ops (ops == "" ? "" : ",") op
     if (ops == "") next
     print FILENAME "\t" FNR "\t" kind_of(text) "\t" ops "\t" text
-  }' "$work/taken" "${files[@]}" > "$work/candidates"
+  }' "$work/taken" "$work/changed" "${files[@]}" > "$work/candidates"
 
 # Draw so that half the table is control logic, and spread the rows over the files by
 # taking each next line from the file with the fewest rows so far.
@@ -184,6 +221,12 @@ for kind in control data; do
       }' >> "$work/drawn"
 done
 [ -s "$work/drawn" ] || { echo "no candidate lines left" >&2; exit 1; }
+
+# tests too slow to be chosen, from the processor time that Verilator reports
+for log in build/test/*.log; do
+  awk -v limit="$test_cpu_limit" '/Verilator: cpu / { cpu = $4 } END { exit !(cpu > limit) }' "$log" &&
+    basename "$log" .log
+done > "$work/slow" || true
 
 # one operator per line, chosen from its text
 next_id=$(awk -F '\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
