@@ -208,7 +208,7 @@ stopped at its buffer limit in the first attempt.
 | worst setup and hold slack after clock-tree synthesis | +535.1 ps, +10.9 ps | +1535.4 ps, +9.8 ps |
 | worst setup and hold slack after global route | +436.0 ps, +11.0 ps | +1508.1 ps, +21.0 ps |
 | global route | 59,104 nets, no overflow | |
-| routed nets, router DRC violations, slack after detailed routing | not measured, detailed routing did not finish in time | |
+| routed nets, router DRC violations, slack after detailed routing | not measured, detailed routing stopped unfinished | |
 
 The slack after clock-tree synthesis and global route was read with
 `syn/summary.tcl` from the flow's saved databases of those stages. The layout
@@ -229,10 +229,11 @@ recipe of `make gate`).
 
 ## Known issues
 
-- Layout (`make pnr`) of the whole top at the reduced size has not passed:
-  its second attempt reached detailed routing, which had not finished when
-  these figures were taken, so routed nets, router DRC violations and the
-  slack after routing are not measured. After global route the setup slack is
+- Layout (`make pnr`) of the whole top at the reduced size has not passed.
+  Its second attempt reached detailed routing, which was stopped at a tenth
+  of its first iteration, about 20 minutes in, when the time for the run
+  ended. Routed nets, router DRC violations and the slack after routing are
+  therefore not measured. After global route the setup slack is
   +436.0 ps and the hold slack +11.0 ps at the slow corner (+1508.1 ps and
   +21.0 ps at the fast corner). The first attempt stopped at clock-tree
   synthesis, with inputs carrying the clock tree's insertion delay as hold
