@@ -175,15 +175,15 @@ proofs, with depths, covers and run times, is in `doc/verification.rst`.
 
 | Build | Cells | Area | Macros | Worst setup slack, slow corner, before placement | Measured by |
 |---|---|---|---|---|---|
-| R, full size | 397,759 | 142,604 µm² | 260 | +899.1 ps | `make synth` |
+| R, full size | 395,705 | 142,412 µm² | 260 | +942.9 ps | `make synth` |
 | C, full size | 603,785 | 166,432 µm² | 260 | +943.0 ps | `make synth` |
 
-The worst setup path of build R runs from the launch port's register beat into
-the launch unit's reservation state, and the input delay of a fifth of the
-period is part of it. That of build C runs from the scheduler's reservation
-register through the credit check and the pick into the credit counters.
-Technology mapping takes about 35 minutes for build R and 85 minutes for build
-C. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
+In both builds the worst setup path runs from the scheduler's credit or
+reservation registers through the credit check and the pick into the credit
+counters. Build R was synthesized on the current RTL. Build C was synthesized
+before the scheduler change of DR25 and the reconvergence unit's split into
+smaller modules, and was not run again because its technology mapping takes
+about 85 minutes (build R takes about 35). Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
 stack RAM (256 x 128) to four more, 260 macros in all, through
 `syn/gzws_ram_1rw.sv`. The behavioral `rtl/gzws_ram_1rw.sv` stays the simulation
 model, and `syn/fakeram7_256x32.sv` models the macro for the gate-level check.
