@@ -100,11 +100,9 @@ and a mutant build then compiles only the few generated files that its fault
 changes. CI runs `.ci/run`, which installs the system packages it is missing,
 runs lint, elab and formal beside test, coverage and mutants, prints every
 stage with its wall and processor time, and ends with the test count. On this
-8-core machine a run of `.ci/run` took 2065 s in all (test 1234 s, then
-mutants 827 s, with lint, elab and formal beside them), while two synthesis
-runs used two of the cores. In that run the scheduler's formal task ran out of
-its time limit and a coverage exclusion had gone stale, both mended since, and
-`make coverage` was run again on its own.
+8-core machine a run of `.ci/run` in a clean clone took 2006 s in all: test
+1110 s, then coverage 11 s and mutants 885 s, with lint (41 s), elab (248 s)
+and formal (977 s) beside them.
 
 Verilator gives a line point to each block of procedural statements and a
 branch point to each if, else, case and ?: arm. A continuous assignment has no
@@ -138,7 +136,7 @@ the test lists, and checked against the target where the kernel sets one.
 | line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 100 % (420 of 420) | | `make coverage` |
 | branch coverage of the RTL, both builds merged | 90 % | 100 % (469 of 469) | | `make coverage` |
 | test-plan cover points hit | all | 26 of 26 | | `make coverage` |
-| mutants killed or resolved | all 30 | 27 killed, 1 proved equivalent by eqy, 2 waived | | `make mutants` |
+| mutants killed or resolved, of 37 rows | every row not gone | 31 killed, 2 proved equivalent by eqy (M026, M028), none waived, 4 gone (M022 to M025) | | `make mutants` |
 
 The scattered-mask rate of build C is the figure of the shipped four write
 slots per queue and sixteen retirement entries per port. Over seeds 32 to 41
@@ -263,9 +261,10 @@ recipe of `make gate`).
   specification sets for the shipped builds only), listed as a known failure.
   `max`, `one_row`, `sixteen_rows` and `odd_sizes` were not run again. SM3
   runs at the shipped builds only.
-- The new write-slot module has no row in the mutant table, because no row's
-  line was gone after the change and new rows are drawn only to refill the
-  table.
+- The modules split out of the reconvergence unit (`gzws_rr_pick`,
+  `gzws_reconv_report`, `gzws_reconv_merge`, `gzws_subwarp_count`) have no
+  mutant rows, and the text of rows M022 to M025 left its files with that
+  split, so those rows are marked gone.
 - The testbench sees a warp exit with work still inside the block (dispatches
   after its STOP), not that the work sat in a collector, and it cannot see when
   a held write or a launch register write reaches its bank. Those cases are
