@@ -229,6 +229,9 @@ recipe of `make gate`).
 
 ## Known issues
 
+No release is declared yet. The first release (variant R) needs `make pnr` to
+pass, and the layout below has not.
+
 - Layout (`make pnr`) of the whole top at the reduced size has not passed.
   Its second attempt reached detailed routing, which was stopped at a tenth
   of its first iteration, about 20 minutes in, when the time for the run
