@@ -373,21 +373,16 @@ package gzws_tb_pkg;
     endfunction
 
     function bit read_words(int line, string path, ref data_t words[$]);
-      int file;
-      string text;
+      string text[$];
       string tokens[$];
-      file = $fopen({root, "/", path}, "r");
-      if (file == 0) begin
+      if (!read_lines({root, "/", path}, text)) begin
         error(line, {"cannot open ", path});
         return 1'b0;
       end
-      while ($fgets(
-          text, file
-      ) > 0) begin
-        split(text, tokens);
-        foreach (tokens[index]) words.push_back(number(line, {"0x", tokens[index]}));
+      foreach (text[index]) begin
+        split(text[index], tokens);
+        foreach (tokens[word]) words.push_back(number(line, {"0x", tokens[word]}));
       end
-      $fclose(file);
       return 1'b1;
     endfunction
 
