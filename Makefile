@@ -15,8 +15,9 @@ RTL_FILES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
 DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
 
 # tests.list and kernels.list hold a name per line, then an optional seed (default 1) and
-# build (default r). The key of an entry is its name, followed by -SEED when the name is
-# listed more than once on one build, and by -c on build C.
+# build (default r, else c or a build of dv/tests/builds.list). The key of an entry is its
+# name, followed by -SEED when the name is listed more than once on one build, and by -BUILD
+# on any build but r (-c on build C).
 list_entries = awk '/^[[:space:]]*(\#|$$)/ { next } \
 	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3) } \
 	NR == FNR { count[$$1 " " build]++; next } \
@@ -27,12 +28,26 @@ TOP_ENTRIES := $(shell $(call list_entries,dv/tests/tests.list,)) \
 entry_field = $(word $(2),$(subst :, ,$(1)))
 TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
 
+# A build named in dv/tests/builds.list is a shipped build with some defines replaced, and
+# its binary is build/sim/top-BASE-NAME. The coverage merge takes the shipped builds only.
+BUILD_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ { line = $$1; \
+	for (field = 2; field <= NF; field++) line = line ":" $$field; print line }' \
+	dv/tests/builds.list 2>/dev/null)
+NAMED_BUILDS := $(foreach line,$(BUILD_LINES),$(call entry_field,$(line),1))
+build_line = $(filter $(1):%,$(BUILD_LINES))
+build_base = $(call entry_field,$(call build_line,$(1)),2)
+build_defines = $(wordlist 3,$(words $(subst :, ,$(call build_line,$(1)))),$(subst :, ,$(call build_line,$(1))))
+sim_dir = build/sim/top-$(if $(filter $(1),$(NAMED_BUILDS)),$(call build_base,$(1))-$(1),$(1))
+SHIPPED_TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),\
+	$(if $(filter r c,$(call entry_field,$(entry),4)),$(call entry_field,$(entry),1)))
+
 # unit testbenches run on build R, and those named in UNIT_NAMES_C also on build C as NAME_c
 UNIT_NAMES := $(sort scoreboard reconv operand $(notdir $(patsubst %/,%,$(wildcard dv/units/*/))))
 UNIT_NAMES_C := operand
 UNIT_TESTS := $(UNIT_NAMES) $(addsuffix _c,$(UNIT_NAMES_C))
 
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
+COVERAGE_TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(SHIPPED_TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
 .PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr gate mutants clean FORCE
@@ -86,15 +101,20 @@ $(foreach unit,$(UNIT_NAMES_C),$(eval \
 build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
 
+$(foreach build,$(NAMED_BUILDS),$(eval \
+  $(call sim_dir,$(build))/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh dv/tests/builds.list ; \
+	@SIM_DEFINES="$(call build_defines,$(build))" SIM_NAME=$(build) SIM_JOBS=$(SIM_JOBS) \
+	  scripts/sim_build.sh top $(call build_base,$(build))))
+
 # A result is only remade when its binary changes, so coverage reuses the runs of test.
 $(foreach unit,$(UNIT_TESTS),$(eval \
   build/test/$(unit).result: build/sim/unit-$(unit)/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(unit) $(unit) build/sim/unit-$(unit) 1))
 
 $(foreach entry,$(TOP_ENTRIES),$(eval \
-  build/test/$(call entry_field,$(entry),1).result: build/sim/top-$(call entry_field,$(entry),4)/built ; \
+  build/test/$(call entry_field,$(entry),1).result: $(call sim_dir,$(call entry_field,$(entry),4))/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call entry_field,$(entry),1) \
-	  $(call entry_field,$(entry),2) build/sim/top-$(call entry_field,$(entry),4) \
+	  $(call entry_field,$(entry),2) $(call sim_dir,$(call entry_field,$(entry),4)) \
 	  $(call entry_field,$(entry),3)))
 
 # an empty list is a failure, not a pass
@@ -110,9 +130,10 @@ test:
 
 test-results: $(RESULTS)
 
-# line, branch and cover-point coverage of both builds, merged from the data of every test
+# line, branch and cover-point coverage of both shipped builds, merged from the data of
+# every test on them
 coverage: test-results
-	@scripts/coverage_report.sh $(TESTS)
+	@scripts/coverage_report.sh $(COVERAGE_TESTS)
 
 # Every task of every .sby file must pass, so a failed, undecided or broken task fails the
 # target, unless dv/tests/known_failing.list names the file (NAME.sby) with a reason. The

@@ -361,9 +361,17 @@ with one clears it and lowers ``irq``.
 
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
 ``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
-per line. A third field ``c`` runs the entry on build C. Every built-in test and
-every kernel is listed once for build R and once for build C. Tests expected to
-fail are listed with a reason in ``dv/tests/known_failing.list``.
+per line. A third field names the build, ``r`` by default, ``c`` for build C,
+or a test build of ``dv/tests/builds.list``. A test build is a shipped build
+with some of its defines replaced: ``c4`` is build C with four collectors and
+``g1`` is build C with fetch groups of one warp. Its binary is
+``build/sim/top-BASE-NAME``, compiled only when an entry names the build. The
+key of an entry is its name, then ``-SEED`` when the name is listed more than
+once on one build, then ``-BUILD`` on every build but R. Every built-in test
+and every kernel is listed once for build R and once for build C. The runs on
+test builds are left out of the coverage merge of ``make coverage``, whose
+figures are those of the shipped builds. Tests expected to fail are listed
+with a reason in ``dv/tests/known_failing.list``.
 
 Kernels
 ~~~~~~~
