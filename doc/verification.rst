@@ -253,7 +253,8 @@ has a bit set only for each source the form names.
        in the next
    * - ``target_issue_rate``, ``target_slot_use``
      - none
-     - prints the measured figure against the target
+     - prints the measured figure against the target and fails the test when
+       the figure is below it
    * - ``max_cycles``
      - 200000
      - watchdog limit
@@ -272,18 +273,24 @@ has a bit set only for each source the form names.
      - sub-warps that must be dispatched after their warp's STOP
    * - ``check_issue_rate``
      - none
-     - prints the issue rate like ``target_issue_rate`` and fails the test
-       when the rate is below this value
+     - the earlier name of ``target_issue_rate``, which is taken first when
+       both are set
    * - ``check_collect_median``, ``check_collect_p99``
      - none
      - the collect-latency probe prints ``FIGURE collect_median=X target=N``
        (likewise ``collect_p99``) with ``MET`` or ``MISSED``, and fails the
-       test when a checked figure is missed
+       test when a checked figure is above the value
 
 A figure is the ``SUBWARPS`` register, read over APB at the end, divided by the
-cycles from the first to the last dispatch. It is printed as
-``FIGURE issue_rate=X target=Y MET`` (or ``MISSED``, likewise ``slot_use``). A
-missed target is reported but does not fail the test.
+cycles from the first to the last dispatch. Every kernel run prints it to four
+places in a line ``N sub-warps in M cycles from the first dispatch to the
+last, R a cycle``, and a kernel with a target also prints
+``FIGURE issue_rate=X target=Y MET`` (or ``MISSED``, likewise ``slot_use``) to
+three places and fails when the figure is below the target. A figure of
+0.8996 is printed as 0.900 and ``MISSED``. A target that the RTL misses stands
+as a known failure in ``dv/tests/known_failing.list`` with its figure. The
+collect-latency probe reads its knobs from the kernel and from the files the
+kernel includes, as the kernel loader does.
 
 Tests
 -----
@@ -458,8 +465,11 @@ Kernels
      - the issue rate with quarter-full warps, one thread per lane column in
        a hashed row
    * - ``perf_issue_scattered_check``
-     - ``perf_issue_scattered`` on further seeds, with ``check_issue_rate``
-       set to the target of 0.9
+     - ``perf_issue_scattered`` on further seeds
+   * - ``perf_seeds_full``, ``perf_seeds_row``, ``perf_seeds_scattered``
+     - ``perf_issue_full``, ``perf_issue_row`` and ``perf_issue_scattered``
+       with the collect-latency median checked against 2 as well, for the
+       seed sets below
    * - ``perf_collect_latency``
      - the collect latency on the issue-rate stream with every other
        instruction destination-less, so writing records are taken on about

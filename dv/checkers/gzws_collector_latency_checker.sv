@@ -35,27 +35,34 @@ package gzws_collect_latency_pkg;
     foreach (histogram[latency]) if (histogram[latency] != 0) longest = latency;
   endfunction
 
+  // the last value of a knob in a kernel file, its includes read in place as the loader does
+  function automatic int file_knob(string root, string path, string name, int value, int depth);
+    string line;
+    string word;
+    int number;
+    int file;
+    if (depth > 8) return value;
+    file = $fopen({root, "/", path}, "r");
+    if (file == 0) return value;
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if ($sscanf(line, ".include %s", word) == 1)
+        value = file_knob(root, {"dv/tests/cases/", word}, name, value, depth + 1);
+      else if ($sscanf(line, ".knob %s %d", word, number) == 2 && word == name) value = number;
+    end
+    $fclose(file);
+    return value;
+  endfunction
+
   // a check is asked for by a kernel knob, or by a plusarg of the same name
   function automatic int kernel_knob(string name);
     string path;
     string root;
-    string line;
-    string knob;
     int value;
-    int file;
     if ($value$plusargs({name, "=%d"}, value)) return value;
     if (!$value$plusargs("kernel=%s", path)) return -1;
     if (!$value$plusargs("root=%s", root)) root = ".";
-    file = $fopen({root, "/", path}, "r");
-    if (file == 0) return -1;
-    value = -1;
-    forever begin
-      int number;
-      if ($fgets(line, file) == 0) break;
-      if ($sscanf(line, ".knob %s %d", knob, number) == 2 && knob == name) value = number;
-    end
-    $fclose(file);
-    return value;
+    return file_knob(root, path, name, -1, 0);
   endfunction
 
   function automatic bit report();

@@ -553,29 +553,28 @@ module tb_gzws_top;
                          ));
     span = scoreboard.last_dispatch - scoreboard.first_dispatch + 1;
     rate = span > 0 ? real'(subwarps) / real'(span) : 0.0;
-    // check_issue_rate prints the same figure and fails the test when it is missed
-    target =
-        kernel.knobs.get_real("check_issue_rate", kernel.knobs.get_real("target_issue_rate", 0.0));
-    if (kernel.knobs.exists("target_issue_rate") || kernel.knobs.exists("check_issue_rate"))
-      $display(
-          "FIGURE issue_rate=%0.3f target=%0.3f %0s",
-          rate,
-          target,
-          rate >= target ? "MET" : "MISSED"
-      );
-    if (kernel.knobs.exists("check_issue_rate") && rate < target)
-      gzws_tb_log::error($sformatf("issue rate %0.3f is below %0.3f", rate, target));
-    if (kernel.knobs.exists("target_slot_use"))
-      $display(
-          "FIGURE slot_use=%0.3f target=%0.3f %0s",
-          rate,
-          kernel.knobs.get_real(
-              "target_slot_use", 0.0
-          ),
-          rate >= kernel.knobs.get_real(
-              "target_slot_use", 0.0
-          ) ? "MET" : "MISSED"
-      );
+    gzws_tb_log::note($sformatf(
+                      "%0d sub-warps in %0d cycles from the first dispatch to the last, %0.4f a cycle",
+                      subwarps,
+                      span,
+                      rate
+                      ));
+    // a target is checked, and check_issue_rate is the older name of target_issue_rate
+    if (kernel.knobs.exists("target_issue_rate") || kernel.knobs.exists("check_issue_rate")) begin
+      target = kernel.knobs.get_real("target_issue_rate",
+                                     kernel.knobs.get_real("check_issue_rate", 0.0));
+      $display("FIGURE issue_rate=%0.3f target=%0.3f %0s", rate, target,
+               rate >= target ? "MET" : "MISSED");
+      if (rate < target)
+        gzws_tb_log::error($sformatf("issue rate %0.4f is below %0.3f", rate, target));
+    end
+    if (kernel.knobs.exists("target_slot_use")) begin
+      target = kernel.knobs.get_real("target_slot_use", 0.0);
+      $display("FIGURE slot_use=%0.3f target=%0.3f %0s", rate, target,
+               rate >= target ? "MET" : "MISSED");
+      if (rate < target)
+        gzws_tb_log::error($sformatf("issue-slot use %0.4f is below %0.3f", rate, target));
+    end
   endtask
 
   // complete kernel run, with an optional reset under traffic
