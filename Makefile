@@ -197,46 +197,31 @@ perf-groups:
 	done; exit $$status
 
 # Ten seeds of each issue-rate stream on build R, build C and build C at four collectors,
-# outside CI. Every run checks the issue rate and the collect latency, keyed as a list entry
-# of that name, seed and build would be, and the target prints the lowest, median and
-# highest figure of each stream and build.
+# outside CI. A run that a list also names keeps the list's key, and the others are keyed
+# as a list entry of that name, seed and build would be. Every run checks the issue rate
+# and the collect latency, and the target prints the lowest, median and highest figure of
+# each stream and build.
 PERF_KERNELS ?= perf_seeds_full perf_seeds_row perf_seeds_scattered
 PERF_BUILDS ?= r c c4
 PERF_SEEDS ?= 32 33 34 35 36 37 38 39 40 41
-perf_key = $(1)-$(2)$(if $(filter r,$(3)),,-$(3))
-PERF_KEYS := $(foreach build,$(PERF_BUILDS),$(foreach kernel,$(PERF_KERNELS),\
-	$(foreach seed,$(PERF_SEEDS),$(call perf_key,$(kernel),$(seed),$(build)))))
+perf_list_key = $(firstword $(foreach entry,$(TOP_ENTRIES),$(if $(and \
+	$(filter kernel/$(1),$(call entry_field,$(entry),2)),$(filter $(2),$(call entry_field,$(entry),3)),\
+	$(filter $(3),$(call entry_field,$(entry),4))),$(call entry_field,$(entry),1))))
+perf_key = $(or $(call perf_list_key,$(1),$(2),$(3)),$(1)-$(2)$(if $(filter r,$(3)),,-$(3)))
+perf_keys = $(foreach seed,$(PERF_SEEDS),$(call perf_key,$(1),$(seed),$(2)))
 
 $(foreach build,$(PERF_BUILDS),$(foreach kernel,$(PERF_KERNELS),$(foreach seed,$(PERF_SEEDS),\
-  $(if $(filter $(call perf_key,$(kernel),$(seed),$(build)),$(TOP_TESTS)),,$(eval \
+  $(if $(call perf_list_key,$(kernel),$(seed),$(build)),,$(eval \
   build/test/$(call perf_key,$(kernel),$(seed),$(build)).result: $(call sim_dir,$(build))/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call perf_key,$(kernel),$(seed),$(build)) \
 	  kernel/$(kernel) $(call sim_dir,$(build)) $(seed))))))
 
 .PHONY: perf-seeds
-perf-seeds: $(addprefix build/test/,$(addsuffix .result,$(PERF_KEYS)))
-	@status=0; for build in $(PERF_BUILDS); do for kernel in $(PERF_KERNELS); do \
-	  rates=; medians=; tails=; passed=0; known=0; failed=; \
-	  for seed in $(PERF_SEEDS); do \
-	    key=$$kernel-$$seed; [ $$build = r ] || key=$$key-$$build; log=build/test/$$key.log; \
-	    rates="$$rates $$(sed -n 's/^cycle [0-9]*: .*, \([0-9.]*\) a cycle$$/\1/p' $$log)"; \
-	    medians="$$medians $$(sed -n 's/^FIGURE collect_median=\([0-9-]*\) .*/\1/p' $$log)"; \
-	    tails="$$tails $$(sed -n 's/^FIGURE collect_p99=\([0-9-]*\) .*/\1/p' $$log)"; \
-	    if [ "$$(cat build/test/$$key.result)" = pass ]; then passed=$$((passed + 1)); \
-	    elif awk -v key=$$key '$$1 == key { found = 1 } END { exit !found }' dv/tests/known_failing.list; then \
-	      known=$$((known + 1)); \
-	    else failed="$$failed $$key"; status=1; fi; \
-	  done; \
-	  printf '%-21s build %-3s %s, collect median %s, 99th percentile %s, %d of %d pass, %d known failing%s\n' \
-	    $$kernel $$build \
-	    "$$(echo $$rates | tr ' ' '\n' | sort -n | awk '{ value[NR] = $$1 } END { \
-	      if (NR == 0) { print "issue rate missing"; exit } \
-	      printf "issue rate min %.4f median %.4f max %.4f", value[1], \
-	        (value[int((NR + 1) / 2)] + value[int(NR / 2) + 1]) / 2, value[NR] }')" \
-	    "$$(echo $$medians | tr ' ' '\n' | sort -n | awk 'NR == 1 { low = $$1 } END { print NR ? low " to " $$1 : "missing" }')" \
-	    "$$(echo $$tails | tr ' ' '\n' | sort -n | awk 'NR == 1 { low = $$1 } END { print NR ? low " to " $$1 : "missing" }')" \
-	    $$passed $(words $(PERF_SEEDS)) $$known "$${failed:+, failing:$$failed}"; \
-	done; done; exit $$status
+perf-seeds: $(foreach build,$(PERF_BUILDS),$(foreach kernel,$(PERF_KERNELS),\
+	$(addprefix build/test/,$(addsuffix .result,$(call perf_keys,$(kernel),$(build))))))
+	@status=0; $(foreach build,$(PERF_BUILDS),$(foreach kernel,$(PERF_KERNELS),\
+	  scripts/perf_summary.sh $(kernel) $(build) $(call perf_keys,$(kernel),$(build)) || status=1;)) \
+	exit $$status
 
 # every point of dv/tests/sweep.list on its variants, outside CI; SWEEP_POINTS picks points
 SWEEP_JOBS ?= 2
