@@ -897,7 +897,114 @@ time. Only four points are built for both variants, because one build takes
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
-``perf_issue_scattered`` and ``perf_group_move`` at each size.
+``perf_issue_scattered`` and ``perf_group_move`` at each size on seed 28. A
+run that misses a target fails the target unless
+``dv/tests/known_failing.list`` names its key (``KERNEL-c-gSIZE``).
+
+Issue-rate seed sets
+~~~~~~~~~~~~~~~~~~~~
+
+The specification's issue-rate target must hold on every seed, so
+``make perf-seeds`` runs ``perf_seeds_full``, ``perf_seeds_row`` and
+``perf_seeds_scattered`` on seeds 32 to 41 on build R, build C and build
+``c4`` (build C with four collectors, the collector count of the requirement).
+Each run fails when its issue rate is below 0.9, its collect-latency median is
+above 2 or its 99th percentile is above 6. The streams run at full writeback
+load, so the median check is stricter here than the specification's latency
+target, which is stated at half load and is measured by
+``perf_collect_latency``. The target ends with one line per stream and build
+giving the lowest, median and highest issue rate (to four places), collect
+median and 99th percentile over the ten seeds, and it fails when a run fails
+that ``dv/tests/known_failing.list`` does not name. Runs that are not list
+entries are keyed ``KERNEL-SEED`` on build R and ``KERNEL-SEED-BUILD`` on the
+others, as entries of the lists would be. ``PERF_KERNELS``, ``PERF_BUILDS`` and
+``PERF_SEEDS`` select a part of the sets.
+
+Seed 32 of each stream on each of the three builds is also an entry of
+``dv/tests/kernels.list``, so ``make test`` runs nine of the 90 runs and
+builds ``c4``. The complete sets are run outside CI because of their cost.
+On this 8-core machine, shared with other jobs, ``make -j2 perf-seeds`` took
+3665 s and 4844 s of processor time for the 90 runs, about 54 s of processor
+time a run, and the ``c4`` build took 4 min 50 s with two compile jobs and
+5.8 min of processor time. The nine runs and the ``c4`` build add about 14
+minutes of processor time to ``make test``, and the complete sets would add
+about 87. The effect on the wall time of CI was not measured.
+
+The sets were run once on the RTL of commit e7a3923. Issue rates are given to
+four places, and a collect-latency figure is the same on every seed unless a
+range is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Build
+     - Issue rate, min, median, max
+     - Collect median
+     - Collect 99th percentile
+     - Runs passing
+   * - full masks
+     - R
+     - 0.9992, 0.9994, 0.9996
+     - 2
+     - 4
+     - 10 of 10
+   * - one-row masks
+     - R
+     - 0.9378, 0.9415, 0.9476
+     - 2
+     - 5
+     - 10 of 10
+   * - scattered masks
+     - R
+     - 0.9983, 0.9985, 0.9986
+     - 1
+     - 3
+     - 10 of 10
+   * - full masks
+     - C
+     - 0.9990, 0.9991, 0.9996
+     - 2
+     - 4
+     - 10 of 10
+   * - one-row masks
+     - C
+     - 0.9400, 0.9425, 0.9457
+     - 2
+     - 5
+     - 10 of 10
+   * - scattered masks
+     - C
+     - 0.8964, 0.9017, 0.9064
+     - 3 (7 runs)
+     - 5 (7 runs)
+     - 0 of 10
+   * - full masks
+     - ``c4``
+     - 0.9989, 0.9991, 0.9993
+     - 2
+     - 4
+     - 10 of 10
+   * - one-row masks
+     - ``c4``
+     - 0.9393, 0.9425, 0.9465
+     - 2
+     - 5
+     - 10 of 10
+   * - scattered masks
+     - ``c4``
+     - 0.9001, 0.9020, 0.9090
+     - 3
+     - 5
+     - 0 of 10
+
+Every scattered-mask run of build C and of ``c4`` fails and is listed in
+``dv/tests/known_failing.list`` with its figures. On build C seeds 33, 34
+and 41 miss the issue-rate target (0.8964, 0.89999 and 0.8986), and the
+other seven have a collect median of 3. On ``c4`` every seed meets the rate
+and has a median of 3. A run that fails in the testbench stops before the
+collect-latency probe prints, so the three rate misses of build C have no
+latency figures.
 
 Formal proofs
 -------------

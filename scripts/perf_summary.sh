@@ -29,14 +29,17 @@ for key in "$@"; do
   fi
 done
 
-# lowest, median and highest, or "missing" when a run printed no figure
+# Lowest, median and highest over the runs that printed the figure. A run that fails in
+# the testbench stops before the collect-latency probe prints, so that count is given.
 spread() {
   local format=$1
   shift
-  [ "$#" -eq "$runs" ] || { echo missing; return; }
-  printf '%s\n' "$@" | sort -g | awk -v format="$format" '{ value[NR] = $1 } END {
-    printf "min " format " median " format " max " format "\n", value[1],
-      (value[int((NR + 1) / 2)] + value[int(NR / 2) + 1]) / 2, value[NR] }'
+  [ "$#" -gt 0 ] || { echo missing; return; }
+  printf '%s\n' "$@" | sort -g | awk -v format="$format" -v runs="$runs" '{ value[NR] = $1 } END {
+    printf "min " format " median " format " max " format, value[1],
+      (value[int((NR + 1) / 2)] + value[int(NR / 2) + 1]) / 2, value[NR]
+    if (NR < runs) printf " (%d runs)", NR
+    printf "\n" }'
 }
 
 runs=$#
