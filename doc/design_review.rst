@@ -196,7 +196,9 @@ assertions in ``dv/checkers``.
      - Writes are held in slots per bank (per lane and bank in variant C) and
        each bank drains its own slots.
      - ``perf_issue_full``, ``perf_issue_row`` and ``perf_issue_scattered`` on
-       both builds, with their margin over 0.9
+       both builds, with their margin over 0.9, and the same streams on ten
+       seeds each on build R, build C and build C at four collectors
+       (``make perf-seeds``)
    * - DR22
      - Build C, a repeated last record. The outstanding count stays at one
        until the first copy's last lane is written, so the copy passes the
