@@ -18,6 +18,7 @@ module gzws_reconv
     output mask_t          [NUM_WARPS-1:0] reconv_sched_mask,
     output count_t         [NUM_WARPS-1:0] reconv_sched_count,
     output logic           [NUM_WARPS-1:0] reconv_sched_barrier_wait,
+    output logic           [NUM_WARPS-1:0] reconv_sched_stopped,
     output logic           [NUM_WARPS-1:0] reconv_warp_live,
     output logic                           reconv_ibuf_ctrl_valid,
     output fetch_ctrl_t                    reconv_ibuf_ctrl,
@@ -487,6 +488,8 @@ module gzws_reconv
     assign reconv_sched_count[w] = count_q[w];
     assign barrier_wait[w] = state_q[w] == WARP_BARRIER;
     assign reconv_sched_barrier_wait[w] = barrier_wait[w];
+    assign reconv_sched_stopped[w] = state_q[w] == WARP_STOP || state_q[w] == WARP_DRAIN ||
+        state_q[w] == WARP_DONE;
     assign reconv_warp_live[w] = state_q[w] != WARP_IDLE;
   end
 

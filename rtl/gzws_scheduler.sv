@@ -11,6 +11,7 @@ module gzws_scheduler
     // the wait flags steer fetch groups and are left open without them
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [     NUM_WARPS-1:0] reconv_sched_barrier_wait,
+    input  logic        [     NUM_WARPS-1:0] reconv_sched_stopped,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [     NUM_WARPS-1:0] reconv_warp_live,
     input  logic        [     NUM_WARPS-1:0] scoreboard_sched_pass,
@@ -66,7 +67,15 @@ module gzws_scheduler
   logic       [     NUM_WARPS-1:0]                    credit_ok;
   logic       [     NUM_WARPS-1:0]                    resource_ok;
   logic       [     NUM_WARPS-1:0]                    pick_request;
-  logic       [     NUM_WARPS-1:0]                    arbiter_request;
+  logic       [     NUM_WARPS-1:0]                    priority_request;
+  logic       [     NUM_WARPS-1:0]                    priority_grant;
+  logic                                               priority_grant_valid;
+  warp_t                                              priority_warp;
+  logic       [     NUM_WARPS-1:0]                    fallback_request;
+  logic       [     NUM_WARPS-1:0]                    fallback_grant;
+  logic                                               fallback_grant_valid;
+  warp_t                                              fallback_warp;
+  logic                                               pick_priority;
   logic       [     NUM_WARPS-1:0]                    arbiter_grant;
   logic                                               arbiter_grant_valid;
   logic                                               queue_blocked;
@@ -97,10 +106,12 @@ module gzws_scheduler
   logic       [     NUM_WARPS-1:0]                    active_members;
   logic       [     NUM_WARPS-1:0]                    reserved_members;
   logic       [     NUM_WARPS-1:0]                    priority_members;
-  logic       [     NUM_WARPS-1:0]                    pool_request;
+  logic       [     NUM_WARPS-1:0]                    overdue_members;
   logic                                               held_valid_q;
   warp_t                                              held_warp_q;
+  logic                                               held_priority_q;
   logic                                               held_request;
+  logic       [     NUM_WARPS-1:0]                    held_onehot;
 
   always_comb begin
     launch_clear = '0;
@@ -150,9 +161,7 @@ module gzws_scheduler
     end
   end
 
-  // the active fetch group has priority, other groups fill its idle slots
-  // a reservation holder outside the group shares that priority, because a warp inside the
-  // group may wait on the reserved unit and hold the group in place until the holder issues
+  // priority set: the active group, reservation holders and overdue warps
   always_comb begin
     reserved_members = '0;
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
@@ -162,26 +171,55 @@ module gzws_scheduler
     end
   end
 
-  assign priority_members = active_members | reserved_members;
-  assign pool_request = ((pick_request & priority_members) != '0) ?
-      (pick_request & priority_members) : pick_request;
+  assign priority_members = active_members | reserved_members | overdue_members;
 
-  // a winner held back by a full former queue is served first once it requests again, because
-  // a change in the request set would otherwise hand its turn to a warp earlier in the order
+  // A winner held back by a full former queue is served first once it requests again, at the
+  // level that picked it, because a change in the request set would otherwise hand its turn to
+  // a warp earlier in the order.
   assign held_request = held_valid_q && pick_request[held_warp_q];
-  assign arbiter_request = held_request ? NUM_WARPS'(1) << held_warp_q : pool_request;
+  assign held_onehot = NUM_WARPS'(1) << held_warp_q;
+
+  // Requests outside the set are all the requests in a cycle where the set has none, so the
+  // fallback level needs no wait on the priority level's result.
+  always_comb begin
+    if (held_request) begin
+      priority_request = held_priority_q ? held_onehot : '0;
+      fallback_request = held_priority_q ? '0 : held_onehot;
+    end else begin
+      priority_request = pick_request & priority_members;
+      fallback_request = pick_request & ~priority_members;
+    end
+  end
+
+  // two levels, each with its own pointer
+  gzws_rr_arbiter #(
+      .NUM_REQUESTS(NUM_WARPS)
+  ) u_priority_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (priority_request),
+      .advance    (pick_valid),
+      .grant      (priority_grant),
+      .grant_valid(priority_grant_valid),
+      .grant_index(priority_warp)
+  );
 
   gzws_rr_arbiter #(
       .NUM_REQUESTS(NUM_WARPS)
-  ) u_pick_arbiter (
+  ) u_fallback_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (arbiter_request),
-      .advance    (pick_valid),
-      .grant      (arbiter_grant),
-      .grant_valid(arbiter_grant_valid),
-      .grant_index(pick_warp)
+      .request    (fallback_request),
+      .advance    (pick_valid && !pick_priority),
+      .grant      (fallback_grant),
+      .grant_valid(fallback_grant_valid),
+      .grant_index(fallback_warp)
   );
+
+  assign pick_priority = priority_grant_valid;
+  assign arbiter_grant = pick_priority ? priority_grant : fallback_grant;
+  assign arbiter_grant_valid = priority_grant_valid || fallback_grant_valid;
+  assign pick_warp = pick_priority ? priority_warp : fallback_warp;
 
   // the former queue is checked for the round-robin winner only, so a warp that needs an entry
   // keeps its turn while the queue is full instead of losing it to heads that need none
@@ -191,13 +229,15 @@ module gzws_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid_q <= 1'b0;
-      held_warp_q  <= '0;
+      held_valid_q    <= 1'b0;
+      held_warp_q     <= '0;
+      held_priority_q <= 1'b0;
     end else if (held_valid_q) begin
       held_valid_q <= eligible_q[held_warp_q] && !pick_onehot[held_warp_q];
     end else if (queue_blocked) begin
-      held_valid_q <= 1'b1;
-      held_warp_q  <= pick_warp;
+      held_valid_q    <= 1'b1;
+      held_warp_q     <= pick_warp;
+      held_priority_q <= pick_priority;
     end
   end
 
@@ -387,14 +427,15 @@ module gzws_scheduler
     logic   [NUM_WARPS-1:0][GROUP_WAIT_W-1:0] group_wait_q;
     logic   [NUM_WARPS-1:0]                   overdue;
     logic   [   GROUPS-1:0]                   group_live;
-    logic   [   GROUPS-1:0]                   group_overdue;
     logic                                     group_stalled;
 
     assign active_members = active_members_q;
+    assign overdue_members = overdue;
 
-    // a group is stalled when no live member can make progress soon
-    assign group_stalled = (active_members_q & reconv_warp_live &
-        ~scoreboard_sched_long_wait & ~reconv_sched_barrier_wait) == '0;
+    // A draining warp counts as exited, so a trapped warp waiting on its loads does not hold
+    // the group. An overdue warp is served in place and never moves the group.
+    assign group_stalled = (active_members_q & reconv_warp_live & ~scoreboard_sched_long_wait &
+        ~reconv_sched_barrier_wait & ~reconv_sched_stopped) == '0;
 
     always_comb begin
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
@@ -402,11 +443,10 @@ module gzws_scheduler
       end
       for (int group = 0; group < GROUPS; group++) begin
         group_live[group] = (GROUP_MEMBERS[group] & reconv_warp_live) != '0;
-        group_overdue[group] = (GROUP_MEMBERS[group] & overdue) != '0;
       end
     end
 
-    // an overdue warp outside pulls the group round-robin, unless one inside is still waiting
+    // next group with a live warp, round-robin
     always_comb begin
       logic found;
       int   candidate;
@@ -414,18 +454,7 @@ module gzws_scheduler
       found = 1'b0;
       candidate = 0;
 
-      if ((overdue & active_members_q) == '0 && group_overdue != '0) begin
-        for (int step = 1; step < GROUPS; step++) begin
-          candidate = int'(active_group_q) + step;
-          if (candidate >= GROUPS) begin
-            candidate = candidate - GROUPS;
-          end
-          if (!found && group_overdue[candidate]) begin
-            found = 1'b1;
-            active_group_d = group_t'(candidate);
-          end
-        end
-      end else if (group_stalled) begin
+      if (group_stalled) begin
         for (int step = 1; step < GROUPS; step++) begin
           candidate = int'(active_group_q) + step;
           if (candidate >= GROUPS) begin
@@ -455,7 +484,8 @@ module gzws_scheduler
         group_wait_q <= '0;
       end else begin
         for (int warp = 0; warp < NUM_WARPS; warp++) begin
-          if (pick_onehot[warp] || launch_clear[warp] || !reconv_warp_live[warp]) begin
+          if (pick_onehot[warp] || launch_clear[warp] || !reconv_warp_live[warp] ||
+              reconv_sched_stopped[warp]) begin
             group_wait_q[warp] <= '0;
           end else if (eligible_q[warp] && ibuf_head_valid[warp] && !active_members_q[warp] &&
                        !overdue[warp]) begin
@@ -465,7 +495,8 @@ module gzws_scheduler
       end
     end
   end else begin : g_no_groups
-    assign active_members = '1;
+    assign active_members  = '1;
+    assign overdue_members = '0;
   end
 
 endmodule

@@ -24,6 +24,14 @@ module gzws_scheduler_checker
     input logic   [     NUM_WARPS-1:0][EXEC_UNIT_W-1:0] head_unit,
     input logic   [     NUM_WARPS-1:0]                  credit_ok,
     input logic   [NUM_EXEC_UNITS-1:0][  NUM_WARPS-1:0] unit_allow_q,
+    input logic   [     NUM_WARPS-1:0]                  pick_request,
+    input logic   [     NUM_WARPS-1:0]                  priority_members,
+    input logic                                         pick_priority,
+    input logic                                         queue_free,
+    input logic                                         held_request,
+    input warp_t                                        held_warp_q,
+    input logic   [     NUM_WARPS-1:0]                  priority_pointer_q,
+    input logic   [     NUM_WARPS-1:0]                  fallback_pointer_q,
     input logic                                         sched_ibuf_pop_valid_s0,
     input warp_t                                        sched_ibuf_pop_warp_s0,
     input logic                                         sched_issue_valid_s1,
@@ -51,6 +59,52 @@ module gzws_scheduler_checker
   a_pop_matches_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_ibuf_pop_valid_s0 == pick_valid && (!pick_valid || sched_ibuf_pop_warp_s0 == pick_warp));
+
+  // the slot never idles while a request no reservation blocks finds queue space
+  a_no_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_request != '0 && queue_free |-> pick_valid);
+
+  // the priority set goes first, and a held winner ahead of both levels
+  a_priority_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && !held_request && (pick_request & priority_members) != '0 |->
+      pick_priority && priority_members[pick_warp]);
+
+  a_fallback_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && !held_request && !pick_priority |-> !priority_members[pick_warp]);
+
+  a_held_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_request && pick_valid |-> pick_warp == held_warp_q);
+
+  // each pointer moves only on a pick at its own level, to just above the pick
+  logic [NUM_WARPS-1:0] above_pick;
+
+  assign above_pick = ~((pick_onehot << 1) - 1'b1) & ~pick_onehot;
+
+  a_priority_pointer_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && pick_priority) |=> $stable(
+      priority_pointer_q
+  ));
+
+  a_priority_pointer_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && pick_priority |=> priority_pointer_q == $past(
+      above_pick
+  ));
+
+  a_fallback_pointer_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && !pick_priority) |=> $stable(
+      fallback_pointer_q
+  ));
+
+  a_fallback_pointer_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && !pick_priority |=> fallback_pointer_q == $past(
+      above_pick
+  ));
 
   // a warp is not picked in the two cycles after its pick
   a_two_cycle_next :
@@ -149,4 +203,8 @@ endmodule
 bind gzws_scheduler gzws_scheduler_checker #(
     .CREDIT_W     (CREDIT_W),
     .QUEUE_COUNT_W(QUEUE_COUNT_W)
-) u_scheduler_checker (.*);
+) u_scheduler_checker (
+    .priority_pointer_q(u_priority_arbiter.priority_mask_q),
+    .fallback_pointer_q(u_fallback_arbiter.priority_mask_q),
+    .*
+);

@@ -19,7 +19,10 @@ module gzws_scheduler_group_checker
     input logic [     NUM_WARPS-1:0]                  active_members,
     input logic [     NUM_WARPS-1:0]                  reconv_warp_live,
     input logic [     NUM_WARPS-1:0]                  scoreboard_sched_long_wait,
-    input logic [     NUM_WARPS-1:0]                  reconv_sched_barrier_wait
+    input logic [     NUM_WARPS-1:0]                  reconv_sched_barrier_wait,
+    input logic [     NUM_WARPS-1:0]                  reconv_sched_stopped,
+    input logic [     NUM_WARPS-1:0]                  overdue_members,
+    input logic                                       pick_priority
 );
 
   logic   [NUM_WARPS-1:0] ready;
@@ -30,11 +33,15 @@ module gzws_scheduler_group_checker
   int                     outside_q             [NUM_WARPS];
   logic                   group_stalled;
   logic                   group_stalled_q;
+  logic                   stopped_member_q;
   logic   [NUM_WARPS-1:0] active_members_q;
   logic                   started_q;
   longint                 picks;
   longint                 moves;
   longint                 stalled_moves;
+  longint                 stopped_moves;
+  longint                 overdue_picks;
+  longint                 fallback_picks;
   longint                 idle_with_pickable;
   longint                 idle_no_ready;
   longint                 idle_queue_full;
@@ -57,12 +64,15 @@ module gzws_scheduler_group_checker
     end
   end
   assign group_stalled = (active_members & reconv_warp_live & ~scoreboard_sched_long_wait &
-      ~reconv_sched_barrier_wait) == '0;
+      ~reconv_sched_barrier_wait & ~reconv_sched_stopped) == '0;
 
   initial begin
     picks = 0;
     moves = 0;
     stalled_moves = 0;
+    stopped_moves = 0;
+    overdue_picks = 0;
+    fallback_picks = 0;
     idle_with_pickable = 0;
     idle_no_ready = 0;
     idle_queue_full = 0;
@@ -85,6 +95,7 @@ module gzws_scheduler_group_checker
       pickable_q <= '{default: 0};
       outside_q <= '{default: 0};
       group_stalled_q <= 1'b0;
+      stopped_member_q <= 1'b0;
       active_members_q <= '0;
       started_q <= 1'b0;
     end else begin
@@ -102,6 +113,7 @@ module gzws_scheduler_group_checker
         end
       end
       group_stalled_q <= group_stalled;
+      stopped_member_q <= (active_members & reconv_sched_stopped) != '0;
       active_members_q <= active_members;
       started_q <= 1'b1;
     end
@@ -111,9 +123,12 @@ module gzws_scheduler_group_checker
     cycle++;
     if (rst_n) begin
       if (pick_onehot != '0) picks++;
+      if ((pick_onehot & overdue_members) != '0) overdue_picks++;
+      if (pick_onehot != '0 && !pick_priority) fallback_picks++;
       if (started_q && active_members != active_members_q) begin
         moves++;
         if (group_stalled_q) stalled_moves++;
+        if (stopped_member_q) stopped_moves++;
       end
       if (pick_onehot == '0 && pickable != '0) idle_with_pickable++;
 
@@ -142,8 +157,11 @@ module gzws_scheduler_group_checker
   final begin
     if (picks > 0) begin
       $display(
-          "fetch groups of %0d: %0d moves, %0d of them off a group stalled on long-latency results or a barrier, %0d cycles stalled with a live warp outside",
-          GROUP_SIZE, moves, stalled_moves, stalled_cycles);
+          "fetch groups of %0d: %0d moves, %0d of them off a group stalled on long-latency results, a barrier or a stop, %0d with a stopped member, %0d cycles stalled with a live warp outside",
+          GROUP_SIZE, moves, stalled_moves, stopped_moves, stalled_cycles);
+      $display(
+          "fetch groups of %0d: %0d picks of overdue warps, %0d picks outside the priority set",
+          GROUP_SIZE, overdue_picks, fallback_picks);
       $display(
           "fetch groups of %0d: %0d cycles without a pick while a warp had credits, its unit and queue space",
           GROUP_SIZE, idle_with_pickable);

@@ -15,14 +15,17 @@ module gzws_scheduler_wait_checker
     input logic [NUM_WARPS-1:0] active_members,
     input logic [NUM_WARPS-1:0] reconv_warp_live,
     input logic [NUM_WARPS-1:0] scoreboard_sched_long_wait,
-    input logic [NUM_WARPS-1:0] reconv_sched_barrier_wait
+    input logic [NUM_WARPS-1:0] reconv_sched_barrier_wait,
+    input logic [NUM_WARPS-1:0] reconv_sched_stopped,
+    input logic [NUM_WARPS-1:0] pick_request
 );
 
-  int unsigned                 refused         [NUM_WARPS];
-  int unsigned                 waited_outside  [NUM_WARPS];
+  int unsigned                 refused       [NUM_WARPS];
+  int unsigned                 waited_outside[NUM_WARPS];
+  int unsigned                 passed_over   [NUM_WARPS];
   logic        [NUM_WARPS-1:0] overdue;
-  logic                        overdue_outside;
   logic                        group_stalled;
+  logic        [NUM_WARPS-1:0] next_members;
 
   // cycles refused its unit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -45,7 +48,8 @@ module gzws_scheduler_wait_checker
       waited_outside <= '{default: 0};
     end else begin
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
-        if (pick_onehot[warp] || launch_clear[warp] || !reconv_warp_live[warp]) begin
+        if (pick_onehot[warp] || launch_clear[warp] || !reconv_warp_live[warp] ||
+            reconv_sched_stopped[warp]) begin
           waited_outside[warp] <= 0;
         end else if (eligible_q[warp] && ibuf_head_valid[warp] && !active_members[warp] &&
                      !overdue[warp]) begin
@@ -61,9 +65,49 @@ module gzws_scheduler_wait_checker
     end
   end
 
-  assign overdue_outside = (overdue & ~active_members) != '0;
   assign group_stalled = (active_members & reconv_warp_live & ~scoreboard_sched_long_wait &
-      ~reconv_sched_barrier_wait) == '0;
+      ~reconv_sched_barrier_wait & ~reconv_sched_stopped) == '0;
+
+  // members of the first group after the active one that has a live warp
+  always_comb begin
+    int   active_group;
+    logic found;
+    active_group = 0;
+    found = 1'b0;
+    next_members = active_members;
+    for (int warp = NUM_WARPS - 1; warp >= 0; warp--) begin
+      if (active_members[warp]) begin
+        active_group = warp / GROUP_SIZE;
+      end
+    end
+    for (int step = 1; step < GROUPS; step++) begin
+      int group;
+      logic [NUM_WARPS-1:0] members;
+      group = (active_group + step) % GROUPS;
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        members[warp] = warp / GROUP_SIZE == group;
+      end
+      if (!found && (members & reconv_warp_live) != '0) begin
+        found = 1'b1;
+        next_members = members;
+      end
+    end
+  end
+
+  // other picks while a warp is overdue and requesting, up to its own pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over <= '{default: 0};
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (!overdue[warp] || !pick_request[warp] || pick_onehot[warp]) begin
+          passed_over[warp] <= 0;
+        end else if (pick_onehot != '0) begin
+          passed_over[warp] <= passed_over[warp] + 1;
+        end
+      end
+    end
+  end
 
   // a warp is reserved only after CREDIT_WAIT_LIMIT cycles refused its unit
   for (genvar warp = 0; warp < NUM_WARPS; warp++) begin : g_warp
@@ -72,16 +116,27 @@ module gzws_scheduler_wait_checker
         starving_q[warp]
     ) |-> refused[warp] >= CREDIT_WAIT_LIMIT)
     else $error("warp %0d reserved credits after %0d refused cycles", warp, refused[warp]);
+
+    // one turn of the priority pointer, plus a held winner of the other level
+    a_overdue_served :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_over[warp] <= NUM_WARPS)
+    else $error("overdue warp %0d passed over by %0d picks", warp, passed_over[warp]);
   end
 
-  // the active group moves only for an overdue warp outside it or when it is stalled
+  // the active group moves only off a stalled group, to the next group with a live warp
   a_group_move_reason :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       active_members
   ) |-> $past(
-      overdue_outside || group_stalled
+      group_stalled
   ))
-  else $error("active group moved without an overdue warp outside it or a stall");
+  else $error("active group moved while a member could still issue");
+
+  a_group_move_next :
+  assert property (@(posedge clk) disable iff (!rst_n) group_stalled |=> active_members == $past(
+      next_members
+  ))
+  else $error("stalled group did not move to the next group with a live warp");
 
 endmodule
 

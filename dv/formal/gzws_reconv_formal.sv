@@ -30,6 +30,7 @@ module gzws_reconv_formal
   mask_t       [       NUM_WARPS-1:0] reconv_sched_mask;
   count_t      [       NUM_WARPS-1:0] reconv_sched_count;
   logic        [       NUM_WARPS-1:0] reconv_sched_barrier_wait;
+  logic        [       NUM_WARPS-1:0] reconv_sched_stopped;
   logic        [       NUM_WARPS-1:0] reconv_warp_live;
   logic                               reconv_ibuf_ctrl_valid;
   fetch_ctrl_t                        reconv_ibuf_ctrl;
@@ -128,6 +129,7 @@ module gzws_reconv_formal
       .reconv_sched_mask            (reconv_sched_mask),
       .reconv_sched_count           (reconv_sched_count),
       .reconv_sched_barrier_wait    (reconv_sched_barrier_wait),
+      .reconv_sched_stopped         (reconv_sched_stopped),
       .reconv_warp_live             (reconv_warp_live),
       .reconv_ibuf_ctrl_valid       (reconv_ibuf_ctrl_valid),
       .reconv_ibuf_ctrl             (reconv_ibuf_ctrl),

@@ -15,6 +15,7 @@ module gzws_scheduler_formal
     input logic   [     NUM_WARPS-1:0] warp_pass,
     input logic   [     NUM_WARPS-1:0] long_wait,
     input logic   [     NUM_WARPS-1:0] barrier_wait,
+    input logic   [     NUM_WARPS-1:0] stopped,
     input logic   [NUM_EXEC_UNITS-1:0] credit_return,
     input logic                        queue_pop,
     input warp_t                       watch_warp
@@ -81,7 +82,7 @@ module gzws_scheduler_formal
                   head_count[warp] == held_count_q[warp]);
         end
         if (ready[warp]) begin
-          assume (!long_wait[warp] && !barrier_wait[warp]);
+          assume (!long_wait[warp] && !barrier_wait[warp] && !stopped[warp]);
         end
         if (ALU_HEADS) begin
           assume (head_unit[warp] == UNIT_ALU || head_unit[warp] == UNIT_CTRL);
@@ -115,6 +116,7 @@ module gzws_scheduler_formal
       .reconv_sched_mask            (reconv_sched_mask),
       .reconv_sched_count           (head_count),
       .reconv_sched_barrier_wait    (barrier_wait),
+      .reconv_sched_stopped         (stopped),
       .reconv_warp_live             (warp_live),
       .scoreboard_sched_pass        (warp_pass),
       .scoreboard_sched_long_wait   (long_wait),
@@ -155,11 +157,13 @@ module gzws_scheduler_formal
   logic [NUM_WARPS-1:0] starving;
   logic [NUM_WARPS-1:0][NUM_WARPS-1:0] older;
   logic [NUM_WARPS-1:0] low_free;
+  logic [NUM_WARPS-1:0] fallback_low_free;
   logic [NUM_WARPS-1:0] older_ok;
 
   assign starving = u_scheduler.starving_q;
   assign older = u_scheduler.starving_older_q;
-  assign low_free = ~u_scheduler.u_pick_arbiter.priority_mask_q;
+  assign low_free = ~u_scheduler.u_priority_arbiter.priority_mask_q;
+  assign fallback_low_free = ~u_scheduler.u_fallback_arbiter.priority_mask_q;
 
   always_comb begin
     if (rst_n) begin
@@ -168,6 +172,7 @@ module gzws_scheduler_formal
       assert (u_scheduler.u_scheduler_bound_checker.pop_gap_q <=
               u_scheduler.u_scheduler_bound_checker.POP_GAP);
       l_arbiter_mask : assert ((low_free & (low_free + 1'b1)) == '0);
+      l_fallback_mask : assert ((fallback_low_free & (fallback_low_free + 1'b1)) == '0);
       l_picked_one : assert ((u_scheduler.picked_q & (u_scheduler.picked_q - 1'b1)) == '0);
       l_group : assert (u_scheduler.g_groups.active_group_q < GROUPS);
       l_members :

@@ -40,6 +40,7 @@ module tb_gzws_reconv;
   mask_t          [NUM_WARPS-1:0] reconv_sched_mask;
   count_t         [NUM_WARPS-1:0] reconv_sched_count;
   logic           [NUM_WARPS-1:0] reconv_sched_barrier_wait;
+  logic           [NUM_WARPS-1:0] reconv_sched_stopped;
   logic           [NUM_WARPS-1:0] reconv_warp_live;
   logic                           reconv_ibuf_ctrl_valid;
   fetch_ctrl_t                    reconv_ibuf_ctrl;
@@ -64,6 +65,7 @@ module tb_gzws_reconv;
       .reconv_sched_mask            (reconv_sched_mask),
       .reconv_sched_count           (reconv_sched_count),
       .reconv_sched_barrier_wait    (reconv_sched_barrier_wait),
+      .reconv_sched_stopped         (reconv_sched_stopped),
       .reconv_warp_live             (reconv_warp_live),
       .reconv_ibuf_ctrl_valid       (reconv_ibuf_ctrl_valid),
       .reconv_ibuf_ctrl             (reconv_ibuf_ctrl),
@@ -865,7 +867,8 @@ module tb_gzws_reconv;
     rst_n = 1'b0;
     #1;
     if (reconv_sched_ready != '0 || reconv_warp_live != '0 || reconv_sched_barrier_wait != '0 ||
-        reconv_ibuf_ctrl_valid || done_valid || reconv_csr_trap_valid) begin
+        reconv_sched_stopped != '0 || reconv_ibuf_ctrl_valid || done_valid ||
+        reconv_csr_trap_valid) begin
       error("outputs not low in reset");
     end
     repeat (2) @(posedge clk);
