@@ -58,23 +58,8 @@ Eligibility is registered, so the scoreboard lookup never sits on the pick
 path. A warp picked in cycle *t* is not picked in *t* + 1 or *t* + 2, which
 covers the latency of that register. Shared resources (unit credits and former
 queue space) change with every pick, so the scheduler holds these counters
-itself and checks and charges them in the pick cycle.
-
-The unit credits are checked for every requesting warp before the round-robin
-pick. A warp refused its unit for ``CREDIT_WAIT_LIMIT`` cycles reserves it.
-Refused means short of credits, or shut out by the reservation of another warp,
-so the warps waiting on a unit take its reservation one after the other in the
-order they started to starve. The former queue is checked for the round-robin
-winner only. When the winner needs a queue entry and the queue is full, nothing
-is picked in that cycle, the round-robin pointer stays and the winner is held.
-A held warp is picked first as soon as it requests again, even when another
-warp has meanwhile joined the priority set or come earlier in the order. Checking
-the queue for every warp instead let the picks of CTRL heads, which need no
-entry, move the pointer in the cycles when the queue was full, and one warp
-could then lose every freed entry to another. The active fetch group and every
-warp holding a unit reservation share the pick priority. A reservation holder
-outside the group needs it, because a warp inside the group may wait on the
-reserved unit and keep the group from moving.
+itself and checks and charges them in the pick cycle. The pick rules are given
+under `Scheduler`_.
 
 Units
 -----
@@ -93,7 +78,8 @@ Units
    * - ``gzws_ibuf``
      - two decoded entries per warp, fetch credits and commands, flush
    * - ``gzws_scheduler``
-     - eligibility, round-robin pick, unit credits, former queue space, credit reservation
+     - eligibility, two-level round-robin pick, fetch groups, unit credits,
+       former queue space, credit reservation
    * - ``gzws_scoreboard``
      - pending-write counts, long-latency flags, WAR check, outstanding sub-warps per warp
    * - ``gzws_reconv``
@@ -115,6 +101,98 @@ Units
 
 Assertions sit in bound checker modules (``gzws_<unit>_checker`` in
 ``dv/checkers``).
+
+Scheduler
+---------
+
+The scheduler (``gzws_scheduler``) picks at most one warp per cycle in S0. A
+warp requests when its registered eligibility is set, its buffer head is
+valid and, for a unit instruction, its unit has at least *k* free credits and
+is not reserved for another warp. A CTRL head needs neither credits nor a
+former-queue entry, because it retires at S1.
+
+Warps are split into fetch groups of ``GROUP_SIZE`` consecutive indices, the
+last group holding the remainder, and one group is active. The pick has two
+levels, each a round-robin with its own pointer:
+
+1. The priority set holds the members of the active group, every warp that
+   holds a unit reservation and every overdue warp. When any warp of the set
+   requests, the pick is round-robin over the set's requests.
+2. In a cycle where the set has no request, the pick is round-robin over all
+   requests.
+
+A pointer moves to the position just above the picked warp, and only on a
+pick at its own level. With one shared pointer and a group of one warp, every
+priority pick would pull the pointer back behind the active warp, and the
+picks outside the group would serve only the few warps after it. The two
+pickers work in parallel on the same requests, the second on those outside
+the set, and the grant-valid of the first selects the result. Between the
+eligibility register and the pointers there are only the credit compares, the
+set mask and the two pickers. In build R the single group holds every warp,
+so the second level never picks.
+
+A warp is overdue once it has been eligible outside the active group for
+``GROUP_WAIT_LIMIT`` cycles without a pick. The count holds while the warp is
+inside the group or not eligible, and clears when the warp is picked, stops or
+is relaunched, so the warp stays overdue until then. An overdue warp is served
+in place by the priority round-robin and never moves the group, so no warp's
+state can hold a group in place or keep another warp from its turn.
+
+The active group moves when every live member is blocked on a long-latency
+result (its head waits on a register that a load will write), waits at a
+barrier, or has stopped. A warp has stopped from its STOP command, after its
+last thread exited or after a trap, until its completion, so a trapped warp
+draining slow loads does not hold the group. The group then moves to the next
+group, in index order and wrapping around, that has a live warp.
+
+The former queue is checked for the round-robin winner only. When the winner
+needs a queue entry and the queue is full, nothing is picked in that cycle,
+neither pointer moves and the winner is held. A held warp is picked first as
+soon as it requests again, at the level that picked it, even when another
+warp has meanwhile joined the priority set or come earlier in the order.
+Checking the queue for every warp instead let the picks of CTRL heads, which
+need no entry, move the pointer in the cycles when the queue was full, and one
+warp could then lose every freed entry to another.
+
+The unit credits are checked for every requesting warp. A warp refused its
+unit for ``CREDIT_WAIT_LIMIT`` cycles starves. Refused means short of credits,
+or shut out by the reservation of another warp, so the warps waiting on a unit
+take its reservation one after the other in the order they started to starve,
+ties going to the lower warp index. The oldest starving warp of a unit with no
+reservation reserves it, and while the reservation stands no other warp is
+charged credits of that unit. The reservation is released when its holder is
+picked, stops or is relaunched. A holder outside the active group is in the
+priority set, because a member may wait on the reserved unit.
+
+The issue slot is idle only when no warp requests or when the winner waits on
+a full former queue. A warp that a reservation shuts out is not a request, so
+the slot can idle while a holder gathers its credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Content
+   * - ``eligible_q``, ``picked_q``
+     - eligibility per warp, and the warp picked in the previous cycle
+   * - ``credits_q``
+     - free credits per unit
+   * - ``queue_count_q``
+     - former-queue entries charged and not yet popped
+   * - ``credit_wait_q``, ``starving_q``, ``starving_older_q``
+     - cycles refused per warp, starving flag, and age order of every pair of
+       starving warps
+   * - ``reserve_valid_q``, ``reserve_warp_q``
+     - reservation and holder per unit
+   * - ``held_valid_q``, ``held_warp_q``, ``held_priority_q``
+     - winner held for the former queue, and the level that picked it
+   * - ``priority_mask_q`` of ``u_priority_arbiter`` and ``u_fallback_arbiter``
+     - positions above the last pick at each level
+   * - ``active_group_q``, ``active_members_q``
+     - active group and its member mask
+   * - ``group_wait_q``
+     - cycles eligible outside the active group per warp, overdue at
+       ``GROUP_WAIT_LIMIT``
 
 Reconvergence
 -------------

@@ -696,7 +696,16 @@ Where requests meet
    * - command and credit of one warp
      - the credit is not presented; the command gives two new credits
    * - two warps eligible in one cycle
-     - round-robin
+     - round-robin among the warps of the active fetch group, the holders of a
+       unit reservation and the overdue warps, or among all warps when none of
+       those can be picked. The two round-robins keep separate orders.
+   * - a warp eligible outside the active fetch group
+     - picked when no warp of the first round-robin can be picked. After
+       ``GROUP_WAIT_LIMIT`` cycles without a pick it is overdue and joins the
+       first round-robin, and the active group stays.
+   * - every live warp of the active fetch group waiting on a load result or
+       at a barrier, or stopped
+     - the next group with a live warp, in warp-index order, becomes active
    * - two complete sub-warps for one unit
      - the older first, except as `Ordering at the dispatch ports`_ requires
    * - EXIT while the warp's sub-warps are in the block or the units

@@ -81,9 +81,10 @@ rising edge.
        99th percentile and the longest at the end of every test;
        ``gzws_top_load_checker`` counts the cycles that take a writing record
        over the span from the first to the last; ``gzws_scheduler_group_checker``
-       counts group moves, moves off a stalled group and cycles without a pick
-       while a warp had credits and queue space, and prints
-       ``FIGURE group_wait=W limit=64``
+       counts group moves, moves off a stalled group, picks of overdue warps,
+       picks outside the priority set and cycles without a pick while a warp
+       had credits and queue space, and prints ``FIGURE group_wait=W
+       limit=64``
 
 The checkers in the testbench are:
 
