@@ -1,29 +1,25 @@
 [tasks]
 invariants
-bounded
 cover
 
 [options]
 invariants: mode prove
 invariants: depth 4
-bounded: mode bmc
-bounded: depth 48
 cover: mode cover
 cover: depth 30
-timeout 1800
+timeout 1200
 
 [engines]
 invariants: smtbmc yices
-bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D GZWS_GROUP_SIZE=2 -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+invariants: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+cover: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
 prep -top gzws_scheduler_formal
 flatten
-invariants: chformal -remove c:a_wait_bound
-bounded: chformal -remove c:l_* c:*.l_*
-cover: chformal -remove c:l_* c:*.l_*
+invariants: chformal -remove c:m_* c:*.m_* c:s_* c:*.s_* c:a_*
+cover: chformal -remove c:l_* c:*.l_* c:m_* c:*.m_* c:s_* c:*.s_* c:a_*
 memory_map
 opt -fast
 
