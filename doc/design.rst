@@ -194,6 +194,64 @@ the slot can idle while a holder gathers its credits.
      - cycles eligible outside the active group per warp, overdue at
        ``GROUP_WAIT_LIMIT``
 
+Wait bound
+~~~~~~~~~~
+
+The wait bound stated in :doc:`interface` (section Performance) follows from
+the rules above. Each cycle in which a ready warp waits falls into one of the
+five phases below, and the phases come in this order, because a waiting warp
+leaves neither the priority set nor starvation before it is picked. A ready
+member of the active group keeps the group from stalling, an overdue warp stays
+overdue, and a starving warp keeps its flag and, once it has it, its
+reservation. *N* is ``NUM_WARPS``, *B* and *Q* are the environment bounds of
+the statement, a pick round is *P* = (*N* (*N* - 1) / 2 + 2)(*Q* + 1) cycles and
+a reservation *T* = ``ROWS`` *B* + *P* cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycles at most
+   * - not yet eligible, after the warp's previous pick
+     - 2
+   * - eligible outside the priority set
+     - ``GROUP_WAIT_LIMIT``
+   * - in the set and not starving
+     - ``CREDIT_WAIT_LIMIT`` + (``CREDIT_WAIT_LIMIT`` + 1) *P*
+   * - starving, before it holds the reservation
+     - (*N* - 1)(*T* + 3) + 2
+   * - holding the reservation
+     - *T*
+
+A pick round is a run of cycles in which the warp requests in the priority
+set. Before each pick the full former queue can turn the winner back for up
+to *Q* cycles, so each pick costs at most *Q* + 1 cycles. A warp held from
+before the round can be picked once and can leave the priority pointer
+anywhere. After that, each pick at the priority level moves the pointer
+towards the waiting warp, except a held pick. A held warp keeps its hold until
+it is picked, even after the pointer has passed it while it was refused, and
+its pick moves the pointer back to just above it. The warps held within one
+round come in increasing pointer order, because a new hold is taken only after
+the previous held warp is picked, so a round holds at most *N* (*N* - 1) / 2
+picks of other warps besides the one held from before. If a hold ended at the
+next pick of any warp, a round would hold at most *N* of them.
+
+In the set, each refused cycle counts towards ``CREDIT_WAIT_LIMIT``. The
+pointer can pass the warp while it is refused, so every refusal can cost a
+whole round, and the credit phase does not simply come before the pointer
+phase.
+
+A starving warp waits for every older starving warp of its unit, at most
+*N* - 1 of them, since a warp that starts to starve later is younger. Each of
+them holds the reservation for at most *T* cycles of its own wait, followed by
+its pick cycle and by up to two cycles in which the released reservation is
+still visible or no reservation stands.
+
+A holder is the only warp that is charged credits of its unit, so its free
+credits only grow. It needs *k* of them, at most ``ROWS``, which takes at most
+``ROWS`` returns or ``ROWS`` *B* cycles, and from then on it requests in every
+cycle and is picked within one round.
+
 Reconvergence
 -------------
 

@@ -764,3 +764,28 @@ to the last dispatch of the stream.
        the ALU instruction after the load reading its result, load latency
        uniform over 100 to 300 cycles
      - 70 % of cycles or more
+
+Scheduler wait bound
+~~~~~~~~~~~~~~~~~~~~
+
+A warp is ready when its buffer head is valid, the reconvergence unit reports
+it ready and live, and the head passes the scoreboard. A ready warp stays
+ready until it is picked. It is picked after at most
+
+   *W* = 2 + ``GROUP_WAIT_LIMIT`` + ``CREDIT_WAIT_LIMIT`` +
+   (``CREDIT_WAIT_LIMIT`` + 1) *P* + (``NUM_WARPS`` - 1)(*T* + 3) + 2 + *T*
+
+cycles in which it is ready and not picked, where
+
+   *P* = (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) and
+   *T* = ``ROWS`` *B* + *P*,
+
+provided that the units and the former meet two bounds:
+
+* a unit with charged credits (fewer free credits than its total) returns a
+  credit in every *B* consecutive cycles,
+* a full former queue pops an entry in every *Q* consecutive cycles.
+
+At the shipped sizes *W* = 129 + 4026 (*Q* + 1) + 64 *B*, which is 8245 cycles
+for *B* = *Q* = 1. The bound holds for both builds. In build R, with one fetch
+group, no warp is ever outside the priority set.

@@ -84,7 +84,9 @@ rising edge.
        counts group moves, moves off a stalled group, picks of overdue warps,
        picks outside the priority set and cycles without a pick while a warp
        had credits and queue space, and prints ``FIGURE group_wait=W
-       limit=64``
+       limit=64``; ``gzws_scheduler_bound_checker`` fails the test when a ready
+       warp waits past the scheduler's wait bound and prints ``FIGURE
+       sched_wait=W bound=X`` (`Formal proofs`_)
 
 The checkers in the testbench are:
 
@@ -894,13 +896,12 @@ of 8. Each property is asserted twice on the same condition signals of
 proof, and as concurrent SVA in the checker, which is bound into ``gzws_top`` in
 every top-level test.
 
-Every property is proved unbounded except the wait bound of the scheduler,
-which passes to 48 cycles from reset but fails at 53 cycles from reset and
-from a free start (below). A ``prove``
-task is a k-induction with the ``smtbmc`` engine or a property-directed
-reachability run (``abc pdr``), and each ``cover`` task must reach every cover
-statement of its harness, so that the cases the proof is about are shown to
-occur. The run time in the table is the process time that SymbiYosys reports
+Every property is proved unbounded. A ``prove`` task is a k-induction with
+the ``smtbmc`` engine or a property-directed reachability run (``abc pdr``),
+and each ``cover`` task must reach every cover statement of its harness, so
+that the cases the proof is about are shown to occur. The one lemma checked by
+``abc bmc3``, the scheduler's pick round, is checked from every state that
+meets the proved invariants, which makes it unbounded too (below). The run time in the table is the process time that SymbiYosys reports
 for the task, Yosys front end included, and the table at the end of this
 section gives the wall time as well. The hazard tasks use the ``bitwuzla``
 solver, which decides their induction step where ``yices`` had not finished
@@ -992,37 +993,34 @@ after five minutes.
        ``c_returned_nested`` (21), in ``cover``
      - 9 s, cover 85 s
      - ``make formal``
-   * - a warp that stays ready is picked within 2 x ``GROUP_WAIT_LIMIT`` +
-       ``CREDIT_WAIT_LIMIT`` + ``NUM_WARPS`` x 8 cycles (42 at the proof size)
-       while credits and queue entries come back within 4 cycles, from reset
-     - ``gzws_scheduler``, ``bounded``
-     - bounded, 48 cycles from reset (``abc bmc3``)
-     - ``c_group_pulled`` (7), ``c_reserved`` (24), ``c_reserve_served``
-       (24), in ``cover``
-     - 52 s, cover 40 s
+   * - a ready warp is picked within the wait bound of :doc:`interface`
+       (section Performance), 203 cycles at the proof size with *B* = *Q* = 2,
+       at fetch groups of 2, 1 and 4 warps
+     - ``gzws_scheduler_wait``, ``bound``, ``bound_g1``, ``bound_g4``
+     - unbounded, induction depth 3, with the round lemma assumed
+     - ``c_overdue_picked`` (6), ``c_full_while_overdue`` (6),
+       ``c_reserve_served`` (25), ``c_every_phase`` (26), in
+       ``cover`` of ``gzws_scheduler``; all four in ``cover_g1`` and the last
+       two in ``cover_g4``; ``c_two_reservations`` (1) in ``cover_free``
+     - 229 s for all tasks of the file
      - ``make formal``
-   * - the same bound from reset, every head at the ALU or CTRL
-     - ``gzws_scheduler_wait``, ``reset_alu``
-     - fails at step 53 (``abc bmc3``, depth 56), listed in
-       ``dv/tests/known_failing.list``
-     - the counterexample trace
-     - 362 s
-     - ``make formal``
-   * - the same bound from any state that meets the scheduler invariants
-     - ``gzws_scheduler_wait``, ``free``
-     - fails at step 42 (``abc bmc3``, depth 44), listed in
-       ``dv/tests/known_failing.list``
-     - the counterexample trace
-     - 154 s
+   * - round lemma: a warp requesting in the priority set is picked within a
+       round, (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) cycles
+     - ``gzws_scheduler_wait``, ``round``, ``round_g1``, ``round_g4``
+     - unbounded, ``abc bmc3`` to depth 26 from every state that meets the
+       scheduler invariants
+     - (the covers above)
+     - (same run)
      - ``make formal``
    * - the scheduler invariants: counter ranges, the reservation against the
-       starving warps, the unit masks and the age order, the round-robin
-       mask, the active group, and the harness's held heads against the wait
-       counters
-     - ``gzws_scheduler``, ``invariants``
+       starving warps, the unit masks and the age order, both round-robin
+       masks, the held winner, the active group, and the harness's held heads
+       against the wait counters
+     - ``gzws_scheduler``, ``invariants``, and ``gzws_scheduler_wait``,
+       ``invariants_g1``, ``invariants_g4``
      - unbounded, induction depth 4
-     - (the covers of ``cover``)
-     - 2 s
+     - (the covers above)
+     - 3 s, cover 93 s (``gzws_scheduler``)
      - ``make formal``
 
 The hazard harness runs on both variants. The scheduler and scoreboard do not
@@ -1171,138 +1169,104 @@ asserted in the harness (labels ``l_*``) and proved with the properties:
   and a read of that word on its way back for a pop to the level carries the
   recorded mask.
 
-The scheduler harness uses fetch groups of 2 warps, so the build has two
-groups. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to 4 and 2 by the
-``GZWS_GROUP_WAIT_LIMIT`` and ``GZWS_CREDIT_WAIT_LIMIT`` defines in the
-``read_slang`` line of the ``.sby`` file. The shipped builds use 64 and 16. The
-group-wait and credit-wait counters are sized from the same parameters and
-compared with them, so the proof checks the same logic with shorter counts, and
-the bound is 42 cycles. A warp is ready when its buffer head is valid, the
-reconvergence unit reports it ready and live, and the head passes the
-scoreboard. The harness assumes that a ready warp stays ready with the same head
-and sub-warp count until it is picked and is then neither waiting on a
-long-latency result nor at a barrier, that a unit with charged credits returns
-one at least every 4 cycles (``RETURN_GAP``), that the former queue pops at
-least every 4 cycles while it holds entries (``POP_GAP``), and that no warp is
-launched. The bound is the one the fetch-group and reservation rules are meant
-to give: at most ``GROUP_WAIT_LIMIT`` cycles outside the active group, once
-more ``GROUP_WAIT_LIMIT`` while an overdue warp of another group is served,
-``CREDIT_WAIT_LIMIT`` refused cycles before the warp reserves its unit, and then
-at most ``RETURN_GAP`` + ``POP_GAP`` for each warp served ahead of it. The bound
-checker asserts it in simulation only for a wait during which the credits and
-queue entries came back within those gaps.
+The scheduler harness (``gzws_scheduler_formal``) drives the ports of
+``gzws_scheduler`` at the proof size with fetch groups of 2 warps, and the
+tasks whose names end in ``_g1`` and ``_g4`` repeat it with groups of 1 warp
+and of all 4 warps. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to
+4 and 2 and the environment bounds *B* and *Q* of the wait bound to 2 and 2,
+all by defines in the ``read_slang`` lines of the ``.sby`` files. The shipped
+builds use limits of 64 and 16. The counters are sized from the same
+parameters and compared with them, so the proof checks the same logic with
+shorter counts. At these sizes a pick round *P* is 24 cycles, a reservation
+*T* 28 and the wait bound 203 cycles.
 
-This harness first found a circular wait. A warp *x* that was overdue inside
-the active group waited for a unit that a warp *y* of another group had
-reserved. *y* was overdue too, but the group did not move while an overdue
-warp was inside it, and *y* could not be picked from outside because a group
-mate of *x* took every queue entry that freed, so neither was picked. The
-scheduler now gives a reservation holder outside the active group the group's
-pick priority.
+The harness assumes that a ready warp stays ready with the same head and
+sub-warp count until it is picked and is then neither waiting on a
+long-latency result, at a barrier nor stopped, that credits come back only
+while charged and the queue pops only while it holds entries, that a unit
+with charged credits returns one in every *B* cycles and a full queue pops in
+every *Q* cycles (the gap counters of ``gzws_scheduler_bound_checker``), and
+that no warp is launched. One watched warp is chosen freely in the first
+cycle.
 
-With that change the bound still failed. The ``bounded`` task found a trace in
-which warp 3 was ready from step 1 and still not picked at step 43. The former
-queue popped once every three or four cycles and was full in between. In a
-cycle with a free entry, warps 2 and 3 both requested and warp 2 won the
-round-robin. In the full cycles warp 3 had no request, and the pick fell to
-warp 0 or 1, whose CTRL heads need no entry, which moved the round-robin
-pointer back below warp 2. Warp 3 was inside the active group and not short of
-credits, so neither the group wait nor a reservation ended its wait. The same
-starvation was found at the shipped limits of 64 and 16 with one group of 4
-warps (warp 2 waiting the full 176 cycles at step 189) and with two groups of 2
-(step 183), with the heads held at fixed units to narrow the search.
+The bound is proved by phases, as derived in :doc:`design` (section
+Scheduler, Wait bound), in three steps with no circular assumption:
 
-The scheduler now checks the former queue for the round-robin winner only. A
-warp that needs an entry keeps its turn while the queue is full, and the
-round-robin pointer moves only on a pick. With that change the ``bounded`` task
-passes at depth 48 and the ``cover`` task reaches every cover. The runs at the
-shipped limits were not repeated after the change.
+#. The ``invariants`` tasks prove by k-induction that every reachable state
+   meets the scheduler invariants (labels ``l_*``): counters in range, a warp
+   starving exactly when its refused count is at ``CREDIT_WAIT_LIMIT``, a
+   starving warp eligible and held, both round-robin masks all ones above one
+   position, the active members those of the active group, a held winner
+   eligible with a unit head, a reservation held by a starving warp with a
+   head for that unit or by the warp picked in the previous cycle, the unit
+   masks following the reservations, and the age order of the starving warps
+   a strict total order.
+#. The ``round`` tasks prove the pick-round lemma (``s_round``): every run of
+   cycles in which a warp requests in the priority set without a pick is
+   shorter than a round. They start without a reset from any state that meets
+   the invariants, which are assumed in every cycle, with every run count at
+   zero, and check to depth 26, past the step at which a run one cycle longer
+   than the lemma allows would show. A run starts in a reachable state, so
+   this covers every run.
+#. The ``bound`` tasks assume the lemma and prove by k-induction, from reset,
+   the wait bound together with the invariants of the phase counts (labels
+   ``m_*``): the wait equals the sum of the phase counts, at most 2 cycles
+   before eligibility, the cycles outside the set at most the group wait
+   count, the cycles in the set at most one round per refused cycle plus the
+   current run, each holder's short cycles bounded by its credit returns and
+   then a run, and the starving cycles at most *T* + 3 for every older
+   starving warp of the unit already served plus the cycles of the current
+   reservation, with the served and the still older warps together fewer
+   than ``NUM_WARPS``.
 
-The ``bounded`` task starts from reset, with every unit's credits full (32,
-and 128 for the LSU). A unit returns a credit at least every 4 cycles while
-it has credits charged, and a pick charges at most 2, so the credits of a unit
-fall by less than 2 per cycle and the ALU needs about 18 cycles and the LSU at
-least 73 before a warp can be short of them. In 48 cycles the task therefore
-covers a whole wait only in states where no unit is nearly out of credits, and
-it does not reach the longest waits. A run of the same task to depth 72 had
-found no violation up to step 52 when it was stopped after 11 minutes.
+Runs of the ``round`` task with other limits, on copies of the harness, show
+that the lemma is close to tight. From a state that meets the invariants, a
+run of 22 cycles is reached, and none of 24 within 26 steps or of 26 within 40
+steps. With the limit at (``NUM_WARPS`` + 1)(*Q* + 1) = 15 cycles the task
+fails at step 15: warp 0 requests from step 0 and is picked after warps 2, 1,
+3, 2 and 3, because warp 2, held at step 6, is served at step 10 after the
+pointer has passed it and moves the pointer back, so warp 3 is picked again.
+In a copy of the RTL in which a hold also ends at the next pick of any other
+warp, the ``round`` task passes with that limit of 15. In a copy in which
+overdue warps are left out of the priority set, the ``bound`` task fails its
+induction step on the count of cycles outside the set.
 
-To reach every state, the wait bound is split in two. The ``invariants`` task
-of ``gzws_scheduler.sby`` proves by k-induction of depth 4 that every
-reachable state meets the invariants below, which are asserted in the harness
-(labels ``l_*``):
+The ``cover`` task of ``gzws_scheduler.sby`` runs from reset and reaches an
+overdue warp picked in place outside the active group and a full former queue
+while a warp is overdue (step 6), a reservation holder picked (step 25)
+and a pick of the watched warp after a wait that passed through the set, the
+starving phase and the reservation (step 26). ``cover_g1`` and
+``cover_g4`` reach the same cases at groups of 1 and 4 warps, the overdue
+cases only where there is more than one group. Two reservations at once need
+two units nearly out of credits and were not reached from reset within 27
+steps, so ``cover_free`` reaches them from a state that meets the invariants,
+with both made during the trace (step 1).
 
-* credits, queue count, gap counters, group wait and credit wait counts are in
-  range, and a warp is starving exactly when its credit wait count is at
-  ``CREDIT_WAIT_LIMIT``,
-* the round-robin mask is all ones above one position, at most one warp was
-  picked in the previous cycle, and the active members are those of the
-  active group,
-* a reservation is held by a starving warp whose held head is for that unit,
-  or by the warp picked in the previous cycle (a reservation made in the cycle
-  of its holder's pick lasts one cycle), and the unit masks follow the
-  reservations,
-* the age order of the starving warps is a strict total order,
-* a warp's head is held exactly when its wait count is not zero, its kept
-  flag equals that, and a warp that has waited 2 cycles is eligible.
+Earlier versions of this harness found three faults in the pick, which the
+current rules remove. A warp overdue inside the active group waited for a
+unit reserved by a warp of another group, which could not be picked from
+outside. CTRL heads picked while the queue was full moved the pointer back
+below a warp that needed an entry, so that warp lost every freed entry. An
+overdue warp that was not requesting held its group in place past the bound
+of a ready warp outside it.
 
-The ``free`` task of ``gzws_scheduler_wait.sby`` then starts without a reset
-from any state that meets these invariants, assumed in every cycle, with the
-wait of one watched warp (chosen freely) starting in the first cycle, and
-checks that warp's bound to depth 44. Every reachable wait starts in such a
-state, so a pass would prove the bound for every reachable state.
-
-Before the scheduler held a queue-blocked winner, it failed at step 42, and
-the ``reset_alu`` task showed the same starvation from reset. That task holds
-every head at the ALU or CTRL, which only narrows the environment, so that the
-ALU, with 32 credits, runs short within the depth. In its trace warp 3, ready
-since step 11 with an ALU head of one sub-warp, is picked only
-at step 53, after 42 cycles. From step 25 the ALU has at most 3 credits free
-and the other warps need 2, so they starve in turn. Warp 3 wins the
-round-robin in 16 cycles, each time while the former queue is full, and loses
-the turn before the next pop. Another warp then reserves the ALU, which takes
-warp 3's request away until the credits that warp needs have come back
-(steps 28, 34, 37, 41 and 46 to 49), while one credit is enough for warp 3, so
-it is not refused for credits long enough to reserve the ALU itself until step
-51. The active group is also pulled away once, from step 19 to 23, by an
-overdue warp of the other group. The ``free`` trace, with an LSU head of one
-sub-warp while the LSU is nearly out of credits, goes the same way. A winner
-keeps its turn while the queue is full only as long as its request stays, and
-the credit reservation lets warps that need more credits overtake a warp that
-needs fewer. In a copy of the harness that counted each warp's wait to a
-larger limit, the ``reset_alu`` setup gave waits of 50 cycles at step 61 and
-64 cycles at step 75, so the wait grows with the depth searched.
-
-The scheduler now holds a winner that the full queue turns back and serves it
-first once it requests again, and it counts a warp shut out of its unit by
-another warp's reservation as refused, so that warp starves and takes the next
-reservation in age order. The invariants still prove, and the ``free`` task
-still fails at step 42, in another way. The watched warp 1 (MUL head, one
-sub-warp) is overdue from step 8, but the group of warps 2 and 3 stays active
-from step 4 to step 33, because warp 3 is overdue inside it and an overdue
-warp inside the active group keeps the group in place. Warp 3 is not eligible
-for most of that time, and the group does not count as stalled, because warp
-3 is live and not waiting on a long-latency result. The harness does not bound
-how long such a warp stays not ready, as a warp with a fetch, branch or pop
-pending can. Warp 1 is also shut out of the MUL by the reservations of warps 0
-and 3, which starved before it. Once warp 3 is picked the group moves, and warp
-1 holds the MUL reservation, waits for MUL credits and for the held winner
-warp 0, and is picked at step 42. The ``reset_alu`` task also still fails at
-step 53. Warp 3, ready from step 12 with an ALU head of two
-sub-warps, is outside the active group from step 18 to 22, loses the turn to
-warps 1 and 2, each held as the winner of a full queue, from step 23 to 33,
-is short of ALU credits from step 34 and waits behind warp 0, which starved in
-the same cycle and has the lower index, for the reservation until step 44, and
-then waits for its own 2 credits, which come back one at a time, until step
-53. The wait therefore exceeds the stated bound, and whether the formula or
-the logic is to change is open.
+The bound checker asserts the same bound in every top-level test of both
+builds. The units and the former of the testbench meet no fixed *B* or *Q*, so
+the checker takes for each wait the widest credit-return gap of the warp's
+own unit and the widest full-queue gap seen during that wait, and checks the
+wait against the formula with those values. At the end of each test it
+prints ``FIGURE sched_wait=W bound=X`` for the longest wait, with ``MET`` or
+``MISSED``, the warp and clock of its pick, and the wait that came closest to
+its own bound. A wait past its bound fails ``a_wait_bound`` and the test.
 
 Every task of the tables above and below was run on its own with
 ``sby -f FILE.sby TASK``, beside one or two other solver runs on a shared
 8-core machine that was also building and running simulations. The former and
 operand tasks were run on the RTL before the held pick winner and the
-refactored reconvergence unit, which they do not read, and the hazard,
-reconvergence and scheduler tasks again after that change. The
+refactored reconvergence unit, which they do not read, and the hazard and
+reconvergence tasks again after that change. The scheduler files were run
+on the two-level pick, each as a whole with ``sby -f -j 2`` as ``make formal``
+runs it, and their process time is that of all their tasks. The
 wall time is the task's elapsed time and the process time is the processor
 time that SymbiYosys reports, Yosys front end included. ``make formal`` runs
 the files one after another in name order, also under ``make -j``, and passes
@@ -1390,24 +1354,18 @@ at once.
      - 85 s
    * - ``gzws_scheduler`` ``invariants``
      - pass, unbounded
-     - 2 s
-     - 2 s
-   * - ``gzws_scheduler`` ``bounded``
-     - pass, 48 cycles from reset
-     - 66 s
-     - 52 s
+     - 5 s
+     - 3 s
    * - ``gzws_scheduler`` ``cover``
-     - pass, covers reached at steps 7, 24 and 24
-     - 40 s
-     - 40 s
-   * - ``gzws_scheduler_wait`` ``free``
-     - fails at step 42 (known failing)
-     - 212 s
-     - 154 s
-   * - ``gzws_scheduler_wait`` ``reset_alu``
-     - fails at step 53 (known failing)
-     - 434 s
-     - 362 s
+     - pass, covers reached at steps 6, 6, 25 and 26
+     - 94 s
+     - 93 s
+   * - ``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``
+     - pass: the round lemma and the bound unbounded at groups of 2, 1 and 4
+       warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25
+       and 26, and ``cover_free`` step 1
+     - 180 s
+     - 229 s
 
 Mutants
 -------
