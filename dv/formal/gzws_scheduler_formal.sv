@@ -193,9 +193,7 @@ module gzws_scheduler_formal
       end else begin
         collect_q[warp] <= collect_q[warp] + 1'b1;
       end
-      if (!(holding[warp] && collect_q[warp] == '0 && request_q[warp] == '0)) begin
-        base_q[warp] <= base_q[warp];
-      end else begin
+      if (holding[warp] && collect_q[warp] == '0 && request_q[warp] == '0) begin
         base_q[warp] <= unit_credits_now[warp];
       end
     end
