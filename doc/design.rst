@@ -140,16 +140,19 @@ state can hold a group in place or keep another warp from its turn.
 
 The active group moves when every live member is blocked on a long-latency
 result (its head waits on a register that a load will write), waits at a
-barrier, or has stopped. A warp has stopped from its STOP command, after its
-last thread exited or after a trap, until its completion, so a trapped warp
-draining slow loads does not hold the group. The group then moves to the next
+barrier, or has stopped. A warp counts as stopped from the cycle its last
+thread exits or it traps until it completes (``reconv_sched_stopped``), so a
+trapped warp draining slow loads does not hold the group. The group then moves to the next
 group, in index order and wrapping around, that has a live warp.
 
 The former queue is checked for the round-robin winner only. When the winner
 needs a queue entry and the queue is full, nothing is picked in that cycle,
 neither pointer moves and the winner is held. A held warp is picked first as
 soon as it requests again, at the level that picked it, even when another
-warp has meanwhile joined the priority set or come earlier in the order.
+warp has meanwhile joined the priority set or come earlier in the order. A
+held warp that has lost its request, for example to a lack of credits, passes
+the hold to the next winner that the full queue turns back, so that winner
+keeps its turn too.
 Checking the queue for every warp instead let the picks of CTRL heads, which
 need no entry, move the pointer in the cycles when the queue was full, and one
 warp could then lose every freed entry to another.

@@ -28,6 +28,8 @@ module gzws_scheduler_checker
     input logic   [     NUM_WARPS-1:0]                  priority_members,
     input logic                                         pick_priority,
     input logic                                         queue_free,
+    input logic                                         queue_blocked,
+    input logic                                         held_valid_q,
     input logic                                         held_request,
     input warp_t                                        held_warp_q,
     input logic   [     NUM_WARPS-1:0]                  priority_pointer_q,
@@ -74,6 +76,13 @@ module gzws_scheduler_checker
   a_fallback_outside :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && !held_request && !pick_priority |-> !priority_members[pick_warp]);
+
+  // a winner turned back by a full queue keeps its turn
+  a_blocked_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_blocked |=> held_valid_q && held_warp_q == $past(
+      pick_warp
+  ));
 
   a_held_first :
   assert property (@(posedge clk) disable iff (!rst_n)
