@@ -231,13 +231,15 @@ set. Before each pick the full former queue can turn the winner back for up
 to *Q* cycles, so each pick costs at most *Q* + 1 cycles. A warp held from
 before the round can be picked once and can leave the priority pointer
 anywhere. After that, each pick at the priority level moves the pointer
-towards the waiting warp, except a held pick. A held warp keeps its hold until
-it is picked, even after the pointer has passed it while it was refused, and
-its pick moves the pointer back to just above it. The warps held within one
-round come in increasing pointer order, because a new hold is taken only after
-the previous held warp is picked, so a round holds at most *N* (*N* - 1) / 2
-picks of other warps besides the one held from before. If a hold ended at the
-next pick of any warp, a round would hold at most *N* of them.
+towards the waiting warp, except a held pick. A held warp that stops
+requesting keeps its hold until the full queue turns back another winner, so
+warps can be picked past it in the meantime, and its pick moves the pointer
+back to just above it. Each held pick serves a hold taken after the previous
+held pick, when the pointer was already above the warp served then, so the
+held picks of one round come in increasing pointer order and a round holds at
+most *N* (*N* - 1) / 2 picks of other warps besides the one held from before.
+If a hold also ended at the next pick of any other warp, a round would hold at
+most *N* of them.
 
 In the set, each refused cycle counts towards ``CREDIT_WAIT_LIMIT``. The
 pointer can pass the warp while it is refused, so every refusal can cost a

@@ -1002,7 +1002,7 @@ after five minutes.
        ``c_reserve_served`` (25), ``c_every_phase`` (26), in
        ``cover`` of ``gzws_scheduler``; all four in ``cover_g1`` and the last
        two in ``cover_g4``; ``c_two_reservations`` (1) in ``cover_free``
-     - 229 s for all tasks of the file
+     - 206 s for all tasks of the file
      - ``make formal``
    * - round lemma: a warp requesting in the priority set is picked within a
        round, (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) cycles
@@ -1020,7 +1020,7 @@ after five minutes.
        ``invariants_g1``, ``invariants_g4``
      - unbounded, induction depth 4
      - (the covers above)
-     - 3 s, cover 93 s (``gzws_scheduler``)
+     - 98 s for both tasks of ``gzws_scheduler``
      - ``make formal``
 
 The hazard harness runs on both variants. The scheduler and scoreboard do not
@@ -1220,16 +1220,19 @@ Scheduler, Wait bound), in three steps with no circular assumption:
    than ``NUM_WARPS``.
 
 Runs of the ``round`` task with other limits, on copies of the harness, show
-that the lemma is close to tight. From a state that meets the invariants, a
-run of 22 cycles is reached, and none of 24 within 26 steps or of 26 within 40
-steps. With the limit at (``NUM_WARPS`` + 1)(*Q* + 1) = 15 cycles the task
-fails at step 15: warp 0 requests from step 0 and is picked after warps 2, 1,
-3, 2 and 3, because warp 2, held at step 6, is served at step 10 after the
-pointer has passed it and moves the pointer back, so warp 3 is picked again.
-In a copy of the RTL in which a hold also ends at the next pick of any other
-warp, the ``round`` task passes with that limit of 15. In a copy in which
-overdue warps are left out of the priority set, the ``bound`` task fails its
-induction step on the count of cycles outside the set.
+that the lemma is tight at the proof size. From a state that meets the
+invariants, a run of 23 cycles, the longest the lemma allows, is reached at
+step 23. With the limit at (``NUM_WARPS`` + 1)(*Q* + 1) = 15 cycles the task
+fails at step 15: warp 0 requests from step 0 and is picked after warps 3, 1,
+3, 2 and 3. Warp 2, held from step 4, does not request at steps 5 and 8,
+when warps 1 and 3 are picked, and is served at step 11 after the pointer has
+passed it, which moves the pointer back, so warp 3 is picked again. In a copy of the RTL in which a hold also ends at
+the next pick of any other warp (``!pick_valid`` in place of
+``!pick_onehot[held_warp_q]`` in the hold register), the ``round`` task
+passes with that limit of 15, and so does the ``bound`` task with rounds of
+15 cycles. In a copy in which overdue warps are left out of the priority
+set, the ``bound`` task fails its induction step on the count of cycles
+outside the set.
 
 The ``cover`` task of ``gzws_scheduler.sby`` runs from reset and reaches an
 overdue warp picked in place outside the active group and a full former queue
@@ -1257,7 +1260,10 @@ own unit and the widest full-queue gap seen during that wait, and checks the
 wait against the formula with those values. At the end of each test it
 prints ``FIGURE sched_wait=W bound=X`` for the longest wait, with ``MET`` or
 ``MISSED``, the warp and clock of its pick, and the wait that came closest to
-its own bound. A wait past its bound fails ``a_wait_bound`` and the test.
+its own bound. A wait past its bound fails ``a_wait_bound`` and the test,
+which stops before the figure is printed. In a copy of the checker with the
+bound cut to 20 cycles, ``credit_exhaust`` on build R failed on
+``a_wait_bound`` at clock 1975.
 
 Every task of the tables above and below was run on its own with
 ``sby -f FILE.sby TASK``, beside one or two other solver runs on a shared
@@ -1352,20 +1358,16 @@ at once.
      - pass, covers reached at steps 15, 16 and 21
      - 95 s
      - 85 s
-   * - ``gzws_scheduler`` ``invariants``
-     - pass, unbounded
-     - 5 s
-     - 3 s
-   * - ``gzws_scheduler`` ``cover``
-     - pass, covers reached at steps 6, 6, 25 and 26
-     - 94 s
-     - 93 s
+   * - ``gzws_scheduler`` ``invariants`` and ``cover`` in one run with ``-j 2``
+     - pass: the invariants unbounded, covers reached at steps 6, 6, 25 and 26
+     - 101 s
+     - 98 s
    * - ``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``
      - pass: the round lemma and the bound unbounded at groups of 2, 1 and 4
        warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25
        and 26, and ``cover_free`` step 1
-     - 180 s
-     - 229 s
+     - 153 s
+     - 206 s
 
 Mutants
 -------
