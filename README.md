@@ -27,8 +27,9 @@ warp handles divergence, thread exit and workgroup barriers.
   arbitration, 8 collectors, fetch groups of 4 warps).
 - Scheduler with registered eligibility, live unit credits and former-queue
   space, a credit reservation that keeps a full warp from starving behind
-  one-row warps, and fetch groups whose wait is bounded by
-  `GROUP_WAIT_LIMIT`.
+  one-row warps, and fetch groups picked in two round-robin levels, where a
+  warp that has waited `GROUP_WAIT_LIMIT` cycles outside the active group
+  joins the first level without moving the group.
 - Scoreboard with pending-write counts per register (a large-warp write
   completes with its last sub-warp), RAW, WAW and WAR blocking, drain tracking
   per warp and a count of records still to be taken for the idle-record check.
@@ -120,33 +121,37 @@ the test lists, and checked against the target where the kernel sets one.
 | Figure | Target | Build R | Build C | Measured by |
 |---|---|---|---|---|
 | issue rate, dependency-free two-source ALU stream, full masks | 0.9 sub-warps per cycle | 0.999 | 1.000 | `make test` (`perf_issue_full`) |
-| issue rate, same stream, one-row masks | 0.9 | 0.942 | 0.945 | `make test` (`perf_issue_row`) |
-| issue rate, same stream, scattered masks (a quarter of the threads, one per lane in a random row) | 0.9 | 0.999 | 0.903 | `make test` (`perf_issue_scattered`) |
+| issue rate, same stream, one-row masks | 0.9 | 0.942 | 0.944 | `make test` (`perf_issue_row`) |
+| issue rate, same stream, scattered masks (a quarter of the threads, one per lane in a random row) | 0.9 | 0.999 | 0.912 | `make test` (`perf_issue_scattered`) |
 | collect latency median, writing records on about half of the cycles | 2 cycles or less | 1 | 1 | `make test` (`perf_collect_latency`) |
 | collect latency 99th percentile, same stream | 6 cycles or less | 4 | 4 | `make test` (`perf_collect_latency`) |
 | collect latency 99th percentile at full load (full, one-row, scattered masks) | 6 cycles or less | 4, 5, 3 | 4, 5, 5 | `make test` (`perf_issue_*`) |
 | collect latency median and 99th percentile in the operand-path testbench, writes on half of the cycles | 2 and 6 | 2 and 4 | 2 and 4 | `make test` (`operand`, `operand_c`) |
 | sub-warp rate of the operand path alone | 0.9 | 0.994 | 1.000 | `make test` (`operand`, `operand_c`) |
 | issue rate with two banks per lane (bounded at 0.67 by three reads on two banks), full and one-row masks | | 0.656 and 0.619 | | `make sweep` (`two_banks`) |
-| issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 96.5 % | 96.1 % | `make test` (`perf_slot_use`) |
-| issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 0.999 | `make perf-groups` |
-| the same, one-row masks | 0.9 | | 0.943, 0.934, 0.943, 0.945 | `make perf-groups` |
-| the same, scattered masks | 0.9 | | 0.904, 0.900 (below 0.9 before rounding), 0.905, 0.904 | `make perf-groups` |
-| longest wait of a ready warp from ready outside the active group to its pick | see below | | 77 cycles (65 outside the group) | `make test` (`perf_issue_full-c`) |
+| issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 96.5 % | 95.9 % | `make test` (`perf_slot_use`) |
+| issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 1.000, 0.999 | `make perf-groups` |
+| the same, one-row masks | 0.9 | | 0.934, 0.936, 0.941, 0.945 | `make perf-groups` |
+| the same, scattered masks | 0.9 | | 0.906, 0.908, 0.907, 0.901 | `make perf-groups` |
+| longest wait of a ready warp from ready outside the active group to its pick | see below | | 67 cycles, 1 of them with credits and queue space | `make test` (`perf_issue_full-c`) |
 | line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 100 % (420 of 420) | | `make coverage` |
 | branch coverage of the RTL, both builds merged | 90 % | 100 % (469 of 469) | | `make coverage` |
 | test-plan cover points hit | all | 26 of 26 | | `make coverage` |
 | mutants killed or resolved, of 37 rows | every row not gone | 31 killed, 2 proved equivalent by eqy (M026, M028), none waived, 4 gone (M022 to M025) | | `make mutants` |
 
 The scattered-mask rate of build C is the figure of the shipped four write
-slots per queue and sixteen retirement entries per port. Over seeds 32 to 41
-it is 0.896 to 0.906 (median 0.902), and seeds 33, 34 and 41 fall below 0.9;
-those three are test entries of `perf_issue_scattered_check` listed as known
-failures. The fetch-group figures (`make perf-groups`) were measured on the RTL
-before the scheduler change of DR25, and were not repeated after it. A warp
-outside the active group waits `GROUP_WAIT_LIMIT` cycles before its group is
-pulled in, and longer while the groups ahead of it serve their own overdue
-warps, which is the 77-cycle figure.
+slots per queue and sixteen retirement entries per port. With the two-level
+pick it is 0.904 to 0.912 at seeds 32, 33, 34, 37 and 41
+(`perf_issue_scattered` and `perf_issue_scattered_check`), and seeds 35, 36
+and 38 to 40 were not run on it. Before the two-level pick, seeds 32 to 41
+gave 0.896 to 0.906 and seeds 33, 34 and 41 fell below 0.9. The fetch-group
+figures were measured by `make perf-groups` on the two-level pick, where every
+kernel runs at seed 28. A warp outside the active group is overdue after
+`GROUP_WAIT_LIMIT` cycles and then waits for its turn in the first round-robin
+level, and for credits where its unit is short of them, which gives the
+67-cycle figure. At group sizes 1 and 2 the longest such wait in `make
+perf-groups` is 71 cycles, none of them with credits free, and in
+`perf_slot_use` on build C it is 82 cycles, 18 of them with credits free.
 
 `make formal` runs the SymbiYosys proofs at 8-thread warps on 4 lanes, one
 file after another with at most two solver processes. Every property below is
@@ -252,10 +257,6 @@ pass, and the layout below has not.
   found, growing with the depth searched. On the current RTL a search for a
   50-cycle wait ran out of time at step 61, so it is not shown whether the wait
   is bounded by some larger figure, nor that it is bounded at all.
-- The scattered-mask issue rate of build C misses 0.9 at seeds 33, 34 and 41
-  of ten (0.896 to 0.906 over seeds 32 to 41, `perf_issue_scattered_check`,
-  listed as known failures). Before the scheduler change of DR25 the same ten
-  seeds gave 0.895 to 0.915.
 - `make sweep` has not finished on one commit. Its 8 points and 12 builds all
   passed before the scheduler change of DR25 (9 builds, 105 runs). After it,
   `min` (both variants), `two_banks`, `eight_rows` and `wide_lanes` have run
