@@ -696,7 +696,16 @@ Where requests meet
    * - command and credit of one warp
      - the credit is not presented; the command gives two new credits
    * - two warps eligible in one cycle
-     - round-robin
+     - round-robin among the warps of the active fetch group, the holders of a
+       unit reservation and the overdue warps, or among all warps when none of
+       those can be picked. The two round-robins keep separate orders.
+   * - a warp eligible outside the active fetch group
+     - picked when no warp of the first round-robin can be picked. After
+       ``GROUP_WAIT_LIMIT`` cycles without a pick it is overdue and joins the
+       first round-robin, and the active group stays.
+   * - every live warp of the active fetch group waiting on a load result or
+       at a barrier, or stopped
+     - the next group with a live warp, in warp-index order, becomes active
    * - two complete sub-warps for one unit
      - the older first, except as `Ordering at the dispatch ports`_ requires
    * - EXIT while the warp's sub-warps are in the block or the units
@@ -755,3 +764,28 @@ to the last dispatch of the stream.
        the ALU instruction after the load reading its result, load latency
        uniform over 100 to 300 cycles
      - 70 % of cycles or more
+
+Scheduler wait bound
+~~~~~~~~~~~~~~~~~~~~
+
+A warp is ready when its buffer head is valid, the reconvergence unit reports
+it ready and live, and the head passes the scoreboard. A ready warp stays
+ready until it is picked. It is picked after at most
+
+   *W* = 2 + ``GROUP_WAIT_LIMIT`` + ``CREDIT_WAIT_LIMIT`` +
+   (``CREDIT_WAIT_LIMIT`` + 1) *P* + (``NUM_WARPS`` - 1)(*T* + 3) + 2 + *T*
+
+cycles in which it is ready and not picked, where
+
+   *P* = (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) and
+   *T* = ``ROWS`` *B* + *P*,
+
+provided that the units and the former meet two bounds:
+
+* a unit with charged credits (fewer free credits than its total) returns a
+  credit in every *B* consecutive cycles,
+* a full former queue pops an entry in every *Q* consecutive cycles.
+
+At the shipped sizes *W* = 129 + 4026 (*Q* + 1) + 64 *B*, which is 8245 cycles
+for *B* = *Q* = 1. The bound holds for both builds. In build R, with one fetch
+group, no warp is ever outside the priority set.
