@@ -47,6 +47,7 @@ module gzws_scheduler_group_checker
   longint                 stalled_cycles;
   longint                 cycle;
   longint                 longest_wait_cycle;
+  longint                 first_busy_move_cycle;
 
   assign ready = eligible_q & ibuf_head_valid;
   // a unit reserved for another warp refuses the head as a lack of credits does
@@ -75,6 +76,7 @@ module gzws_scheduler_group_checker
     stalled_cycles = 0;
     cycle = 0;
     longest_wait_cycle = -1;
+    first_busy_move_cycle = -1;
   end
 
   // wait of a warp that became ready outside the active group, up to its pick
@@ -114,6 +116,7 @@ module gzws_scheduler_group_checker
       if (started_q && active_members != active_members_q) begin
         moves++;
         if (group_stalled_q) stalled_moves++;
+        else if (first_busy_move_cycle < 0) first_busy_move_cycle = cycle;
       end
       if (pick_onehot == '0 && pickable != '0) idle_with_pickable++;
 
@@ -163,7 +166,41 @@ module gzws_scheduler_group_checker
             longest_wait_pickable
         );
     end
+    if (!check_figures()) $fatal(1, "a fetch-group figure misses the limit the kernel checks");
   end
+
+  // limits asked for by the kernel knobs check_group_wait, min_group_moves and
+  // max_busy_group_moves
+  function automatic bit check_figures();
+    int wait_limit;
+    int moves_minimum;
+    int busy_moves_limit;
+    longint busy_moves;
+    bit met;
+    wait_limit = gzws_collect_latency_pkg::kernel_knob("check_group_wait");
+    moves_minimum = gzws_collect_latency_pkg::kernel_knob("min_group_moves");
+    busy_moves_limit = gzws_collect_latency_pkg::kernel_knob("max_busy_group_moves");
+    busy_moves = moves - stalled_moves;
+    met = 1'b1;
+    if (wait_limit >= 0) begin
+      $display("FIGURE group_wait_check=%0d target=%0d %0s (%0d waits measured)", longest_wait,
+               wait_limit, outside_waits > 0 && longest_wait <= wait_limit ? "MET" : "MISSED",
+               outside_waits);
+      met &= outside_waits > 0 && longest_wait <= wait_limit;
+    end
+    if (moves_minimum >= 0) begin
+      $display("FIGURE group_moves=%0d target=%0d %0s", moves, moves_minimum,
+               moves >= moves_minimum ? "MET" : "MISSED");
+      met &= moves >= moves_minimum;
+    end
+    if (busy_moves_limit >= 0) begin
+      $display("FIGURE busy_group_moves=%0d target=%0d %0s (first at clock %0d)", busy_moves,
+               busy_moves_limit, busy_moves <= busy_moves_limit ? "MET" : "MISSED",
+               first_busy_move_cycle);
+      met &= busy_moves <= busy_moves_limit;
+    end
+    return met;
+  endfunction
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
