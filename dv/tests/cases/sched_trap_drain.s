@@ -8,7 +8,7 @@
 .knob mul_latency_max 100
 .knob dispatch_stall 0
 .knob writeback_stall 0
-.knob min_group_moves 1
+.knob min_stopped_group_moves 1
 
         shli    r60, r63, 8
         addi    r60, r60, 0x100000
