@@ -279,6 +279,27 @@ has a bit set only for each source the form names.
      - the collect-latency probe prints ``FIGURE collect_median=X target=N``
        (likewise ``collect_p99``) with ``MET`` or ``MISSED``, and fails the
        test when a checked figure is missed
+   * - ``check_group_wait``
+     - none
+     - the fetch-group probe prints ``FIGURE group_wait_check=W target=N``
+       with ``MET`` or ``MISSED``, W being the longest wait of a warp from
+       ready outside the active group to its pick, and fails the test when W
+       is above N or no such wait occurred
+   * - ``min_stopped_group_moves``
+     - none
+     - fails the test when the active group moved fewer times than this off
+       a group with a stopped or trapped member that was still draining
+       (``FIGURE stopped_group_moves``)
+   * - ``max_busy_group_moves``
+     - none
+     - fails the test when the active group moved more times than this while
+       a live member was neither waiting on a long-latency result, at a
+       barrier nor stopped (``FIGURE busy_group_moves``, with the clock of the
+       first such move)
+
+The probes read the knobs of their figures (``check_collect_*`` and the
+fetch-group knobs above) from the kernel file itself or from a plusarg, not
+from the files it includes.
 
 A figure is the ``SUBWARPS`` register, read over APB at the end, divided by the
 cycles from the first to the last dispatch. It is printed as
@@ -368,7 +389,10 @@ with some of its defines replaced: ``c4`` is build C with four collectors and
 ``build/sim/top-BASE-NAME``, compiled only when an entry names the build. The
 key of an entry is its name, then ``-SEED`` when the name is listed more than
 once on one build, then ``-BUILD`` on every build but R. Every built-in test
-and every kernel is listed once for build R and once for build C. The runs on
+and every kernel is listed once for build R and once for build C, except the
+kernels about fetch groups (``perf_group_move`` and the ``sched_`` kernels
+other than ``sched_ctrl_full_queue``), which need more than one group and run
+on build C and its test builds. The runs on
 test builds are left out of the coverage merge of ``make coverage``, whose
 figures are those of the shipped builds. Tests expected to fail are listed
 with a reason in ``dv/tests/known_failing.list``.
@@ -468,9 +492,56 @@ Kernels
      - warps 0 to 3 loop on slow loads read by the next instruction while
        warps 4 to 15 run the dependency-free stream, so the active fetch group
        must move
+   * - ``sched_overdue_in_place``
+     - build C, three seeds: four full warps of the first fetch group keep a
+       request in every cycle on ALU and MUL work without loads, with the
+       former queue mostly full, while warp 4 of the next group runs
+       dependency-free ALU instructions and goes overdue at each of them. It
+       must be picked in place (``check_group_wait`` 96, ``GROUP_WAIT_LIMIT``
+       + 32) and the group must not move off its busy members
+       (``max_busy_group_moves`` 0). Covers the overdue warp served in place,
+       the scheduler change of the third review round
+   * - ``sched_overdue_sfu``
+     - build C, three seeds: the same shape, with three of every eight
+       instructions of the group on an SFU that takes a sub-warp every three
+       cycles and answers after 120, so its 32 credits run out, while warp 4,
+       a full warp (four credits an instruction) outside the group, runs
+       mostly SFU instructions. Overdue and short of credits, it must reserve
+       the SFU and be picked within ``check_group_wait`` 128 (twice
+       ``GROUP_WAIT_LIMIT``), with ``warp_wait_limit`` 1000 and no move of the
+       busy group (DR27)
+   * - ``sched_ctrl_full_queue``
+     - both builds, two seeds: 28 one-row launches in 16 slots. A quarter run
+       the dependency-free ALU stream, half loop on eighteen NOP and JMP
+       instructions for each ALU branch, and a quarter exit after four
+       control instructions, while every unit refuses dispatch in 85 % of
+       cycles, so the collectors fill and the former queue is often full. The
+       ALU warps must keep their turns (``warp_wait_limit`` 2000) under the
+       scheduler's wait checker (DR26)
+   * - ``sched_group_fallback``
+     - build C and test build ``g1``, two seeds each: warp 0 alone holds the
+       active group (warps 1 to 3 exit at once) and runs the stream longest,
+       while twelve one-row warps run it from outside the group, with one
+       initial register so that the launches are short and a fetch latency
+       of one cycle. Every outside warp must be picked within 32
+       cycles of becoming ready (``check_group_wait`` 32, half of
+       ``GROUP_WAIT_LIMIT``), so the fallback level must serve them all in
+       turn (DR30)
+   * - ``sched_trap_drain``
+     - build C, three seeds: warp 0 issues four loads of 400 to 450 cycles and
+       traps on an illegal instruction while warps 1 to 3 of its group wait on
+       their own loads. Warps 4 to 7 of the next group wait about 90 cycles
+       on a multiply and then run one-row ALU work that ends before those
+       loads return. The active group must move off warp 0's group while warp
+       0 drains (``min_stopped_group_moves`` 1) (DR31)
    * - ``sm3_hash``
      - every thread hashes its own message of one to four blocks with SM3, with
        padding, so the block loop diverges
+
+A draining warp that holds its group in place does not make the warps of
+other groups wait, because the pick falls back to every request in a cycle
+in which the priority set has none. ``sched_trap_drain`` therefore checks
+that the group moves, not how long the outside warps wait.
 
 The SM3 kernel follows the SM3 algorithm introduction (sections 2 and 3) and
 GB/T 32905-2016. ``scripts/gen_sm3_fixtures.sh`` writes the messages, their

@@ -191,13 +191,13 @@ module gzws_scheduler_group_checker
   // max_busy_group_moves
   function automatic bit check_figures();
     int wait_limit;
-    int moves_minimum;
-    int busy_moves_limit;
+    longint moves_minimum;
+    longint busy_moves_limit;
     longint busy_moves;
     bit met;
     wait_limit = gzws_collect_latency_pkg::kernel_knob("check_group_wait");
-    moves_minimum = gzws_collect_latency_pkg::kernel_knob("min_stopped_group_moves");
-    busy_moves_limit = gzws_collect_latency_pkg::kernel_knob("max_busy_group_moves");
+    moves_minimum = longint'(gzws_collect_latency_pkg::kernel_knob("min_stopped_group_moves"));
+    busy_moves_limit = longint'(gzws_collect_latency_pkg::kernel_knob("max_busy_group_moves"));
     busy_moves = moves - stalled_moves;
     met = 1'b1;
     if (wait_limit >= 0) begin

@@ -11,7 +11,7 @@
 .init r6 rand
 .init r7 rand
 .init r63 warp
-.knob dispatch_stall 70
+.knob dispatch_stall 85
 .knob writeback_stall 30
 .knob warp_wait_limit 2000
 .max_cycles 400000
