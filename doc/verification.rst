@@ -538,8 +538,8 @@ Kernels
      - build C, three seeds: warp 0 issues four loads of 400 to 450 cycles and
        traps on an illegal instruction while warps 1 to 3 of its group wait on
        their own loads. Warps 4 to 7 of the next group wait about 90 cycles
-       on a multiply and then run one-row ALU work that ends before those
-       loads return. The active group must move off warp 0's group while warp
+       on a multiply and then run one-row ALU work, with no store, that ends
+       before those loads return. The active group must move off warp 0's group while warp
        0 drains (``min_stopped_group_moves`` 1) (DR31)
    * - ``sm3_hash``
      - every thread hashes its own message of one to four blocks with SM3, with
