@@ -398,10 +398,10 @@ once on one build, then ``-BUILD`` on every build but R. Every built-in test
 and every kernel is listed once for build R and once for build C, except the
 kernels about fetch groups (``perf_group_move`` and the ``sched_`` kernels
 other than ``sched_ctrl_full_queue``), which need more than one group and run
-on build C and its test builds. The runs on
-test builds are left out of the coverage merge of ``make coverage``, whose
-figures are those of the shipped builds. Tests expected to fail are listed
-with a reason in ``dv/tests/known_failing.list``.
+on build C and its test builds. The runs on test builds are left out of the
+coverage merge of ``make coverage``, whose figures are those of the shipped
+builds. Tests expected to fail are listed with a reason in
+``dv/tests/known_failing.list``.
 
 Kernels
 ~~~~~~~
@@ -506,10 +506,10 @@ Kernels
        request in every cycle on ALU and MUL work without loads, with the
        former queue mostly full, while warp 4 of the next group runs
        dependency-free ALU instructions and goes overdue at each of them. It
-       must be picked in place (``check_group_wait`` 96, ``GROUP_WAIT_LIMIT``
-       + 32) and the group must not move off its busy members
-       (``max_busy_group_moves`` 0). Covers the overdue warp served in place,
-       the scheduler change of the third review round
+       must be picked in place (``check_group_wait`` 96, which is
+       ``GROUP_WAIT_LIMIT`` plus 32) and the group must not move off its busy
+       members (``max_busy_group_moves`` 0). Covers the overdue warp served in
+       place, the scheduler change of the third review round
    * - ``sched_overdue_sfu``
      - build C, three seeds: the same shape, with three of every eight
        instructions of the group on an SFU that takes a sub-warp every three
@@ -541,8 +541,8 @@ Kernels
        traps on an illegal instruction while warps 1 to 3 of its group wait on
        their own loads. Warps 4 to 7 of the next group wait about 90 cycles
        on a multiply and then run one-row ALU work, with no store, that ends
-       before those loads return. The active group must move off warp 0's group while warp
-       0 drains (``min_stopped_group_moves`` 1) (DR31)
+       before those loads return. The active group must move off warp 0's
+       group while warp 0 drains (``min_stopped_group_moves`` 1) (DR31)
    * - ``sm3_hash``
      - every thread hashes its own message of one to four blocks with SM3, with
        padding, so the block loop diverges
