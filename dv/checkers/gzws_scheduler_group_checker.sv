@@ -54,6 +54,7 @@ module gzws_scheduler_group_checker
   longint                 stalled_cycles;
   longint                 cycle;
   longint                 longest_wait_cycle;
+  longint                 first_busy_move_cycle;
 
   assign ready = eligible_q & ibuf_head_valid;
   // a unit reserved for another warp refuses the head as a lack of credits does
@@ -85,6 +86,7 @@ module gzws_scheduler_group_checker
     stalled_cycles = 0;
     cycle = 0;
     longest_wait_cycle = -1;
+    first_busy_move_cycle = -1;
   end
 
   // wait of a warp that became ready outside the active group, up to its pick
@@ -128,6 +130,7 @@ module gzws_scheduler_group_checker
       if (started_q && active_members != active_members_q) begin
         moves++;
         if (group_stalled_q) stalled_moves++;
+        else if (first_busy_move_cycle < 0) first_busy_move_cycle = cycle;
         if (stopped_member_q) stopped_moves++;
       end
       if (pick_onehot == '0 && pickable != '0) idle_with_pickable++;
@@ -181,7 +184,41 @@ module gzws_scheduler_group_checker
             longest_wait_pickable
         );
     end
+    if (!check_figures()) $fatal(1, "a fetch-group figure misses the limit the kernel checks");
   end
+
+  // limits asked for by the kernel knobs check_group_wait, min_stopped_group_moves and
+  // max_busy_group_moves
+  function automatic bit check_figures();
+    int wait_limit;
+    longint moves_minimum;
+    longint busy_moves_limit;
+    longint busy_moves;
+    bit met;
+    wait_limit = gzws_collect_latency_pkg::kernel_knob("check_group_wait");
+    moves_minimum = longint'(gzws_collect_latency_pkg::kernel_knob("min_stopped_group_moves"));
+    busy_moves_limit = longint'(gzws_collect_latency_pkg::kernel_knob("max_busy_group_moves"));
+    busy_moves = moves - stalled_moves;
+    met = 1'b1;
+    if (wait_limit >= 0) begin
+      $display("FIGURE group_wait_check=%0d target=%0d %0s (%0d waits measured)", longest_wait,
+               wait_limit, outside_waits > 0 && longest_wait <= wait_limit ? "MET" : "MISSED",
+               outside_waits);
+      met &= outside_waits > 0 && longest_wait <= wait_limit;
+    end
+    if (moves_minimum >= 0) begin
+      $display("FIGURE stopped_group_moves=%0d target=%0d %0s", stopped_moves, moves_minimum,
+               stopped_moves >= moves_minimum ? "MET" : "MISSED");
+      met &= stopped_moves >= moves_minimum;
+    end
+    if (busy_moves_limit >= 0) begin
+      $display("FIGURE busy_group_moves=%0d target=%0d %0s (first at clock %0d)", busy_moves,
+               busy_moves_limit, busy_moves <= busy_moves_limit ? "MET" : "MISSED",
+               first_busy_move_cycle);
+      met &= busy_moves <= busy_moves_limit;
+    end
+    return met;
+  endfunction
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
