@@ -196,15 +196,17 @@ synth:
 	done; exit $$status
 
 # Layout of the whole top at the reduced sizes of syn/gzws_layout.f, in its own work area.
-# PNR_UNITS can name units to lay out alone at those sizes instead, and every unit is
-# checked even when another fails.
+# PNR_UNITS can name units to lay out alone at those sizes instead, or be set to units for
+# every unit of the top, smallest first. Every unit is checked even when another fails.
 PNR_UNITS ?= gzws_top
+LAYOUT_UNITS = gzws_csr gzws_launch gzws_former gzws_scheduler gzws_scoreboard gzws_ibuf \
+	gzws_operand gzws_writeback gzws_dispatch gzws_reconv
 PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
 	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
 
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
+	@status=0; for unit in $(if $(filter units,$(PNR_UNITS)),$(LAYOUT_UNITS),$(PNR_UNITS)); do \
 	  suffix=_$${unit#gzws_}; [ "$$suffix" = _top ] && suffix=; \
 	  area=asap7/gzws_$(BUILD)_layout$$suffix/base; \
 	  $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
