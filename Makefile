@@ -35,7 +35,7 @@ UNIT_TESTS := $(UNIT_NAMES) $(addsuffix _c,$(UNIT_NAMES_C))
 TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr gate mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr cells gate mutants clean FORCE
 
 all: lint test elab
 
@@ -215,6 +215,14 @@ pnr:
 	  echo "unit $$unit"; \
 	  syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
 	done; exit $$status
+
+# cell, area and flop counts per module instance and per unit of the layout build, from the
+# flow's synthesis with every module kept, in its own work area, outside CI
+cells:
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/build/syn-hier GZWS_BUILD=$(BUILD) GZWS_SIZE=layout \
+	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	@awk -f syn/cells.awk build/syn-hier/reports/asap7/gzws_$(BUILD)_layout/base/synth_stat.txt
 
 # gate-level check of the layout build's synthesized netlist, outside CI
 GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
