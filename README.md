@@ -195,24 +195,103 @@ skids and slots) grow with the lane count, and at 4 lanes the same build is
 73,046 cells after synthesis, far past what routes in an hour here. At this
 size each bank is 512 x 32 on two macros and the 32 x 96 stack RAM takes three,
 because `syn/gzws_ram_1rw.sv` maps every array over 2048 bits to macros.
-`PNR_UNITS` can name units to lay out alone instead. Port delays are referred
-to the clock pin of the first register-bank macro rather than to the `clk`
-port, because the registers outside the block sit on the same clock tree.
-Referred to the port, every input carried the whole insertion delay of the
-tree (about 450 ps at the slow corner) as a hold violation, and hold repair
-stopped at its buffer limit in the first attempt.
+Port delays are referred to the clock pin of the first register-bank macro
+rather than to the `clk` port, because the registers outside the block sit on
+the same clock tree. Referred to the port, every input carried the whole
+insertion delay of the tree (about 450 ps at the slow corner) as a hold
+violation, and hold repair stopped at its buffer limit in the first attempt.
 
-| Layout at the reduced size (`make pnr`) | Slow corner (WC) | Fast corner (BC) |
+`make pnr PNR_UNITS=units` lays out the ten units of the top alone instead,
+one after another from the same config and SDC, and checks each one
+(`PNR_UNITS` can also name single units). A unit stands for one part of the
+top, so its port delays are referred to a leaf of its own clock tree: the
+first register-bank macro of `gzws_operand`, the first stack macro of
+`gzws_reconv`, and the first register that timing finds in every other unit.
+The registers of the neighbouring units then launch and capture at the latency
+of the unit's own leaves, as on the balanced tree of the whole top. The paths
+between units are timed only with the port budgets of the SDC (500 ps outside
+the unit at each end), not as wired in the top.
+
+| Layout of the whole top at the reduced size (`make pnr`) | Slow corner (WC) | Fast corner (BC) |
 |---|---|---|
-| cells, macros and area after synthesis | 57,128, 11, 11,694 µm² | |
-| worst setup and hold slack after clock-tree synthesis | +535.1 ps, +10.9 ps | +1535.4 ps, +9.8 ps |
-| worst setup and hold slack after global route | +436.0 ps, +11.0 ps | +1508.1 ps, +21.0 ps |
-| global route | 59,104 nets, no overflow | |
-| routed nets, router DRC violations, slack after detailed routing | not measured, detailed routing stopped unfinished | |
+| cells, macros and area after synthesis | 57,694, 11, 11,728 µm² | |
+| worst setup slack after clock-tree synthesis | +569.5 ps | |
+| worst setup and hold slack after global route | +509.6 ps, +49.4 ps | hold +10.6 ps |
+| global route | 59,444 nets, 420,572 µm, no overflow | |
+| routed nets, router DRC violations, slack after detailed routing | not measured, see below | |
 
-The slack after clock-tree synthesis and global route was read with
-`syn/summary.tcl` from the flow's saved databases of those stages. The layout
-is of the RTL before the scheduler's held-winner change (DR25).
+These figures are from the flow's own reports of the run on the current RTL
+(`4_cts_final.rpt` and `5_global_route.rpt`, which give setup slack at the
+slow corner only).
+
+#### Cells by unit
+
+`make cells` synthesizes the layout build with every module kept and counts
+cells (macros left out), area (macros included) and flops per module instance
+and per unit. Kept hierarchy stops optimization across module boundaries, so
+the total is 61,728 cells against 57,694 flat.
+
+| Unit | Cells | Area | Flops | Macros | Largest state |
+|---|---|---|---|---|---|
+| `gzws_reconv` | 11,627 | 2,566.8 µm² | 1,522 | 3 | per-warp branch records, taken and exited masks, stack-read picks |
+| `gzws_dispatch` | 11,318 | 1,727.1 µm² | 2,272 | 0 | four unit queues of two full payloads (9,888 cells, 2,256 flops) |
+| `gzws_writeback` | 11,180 | 1,563.7 µm² | 1,954 | 0 | write skids, write slots per bank, retirement queues of 16 per port |
+| `gzws_operand` | 6,286 | 3,513.2 µm² | 721 | 8 | two collectors of three operands |
+| `gzws_ibuf` | 6,109 | 953.5 µm² | 1,338 | 0 | two 160-bit decoded entries per warp |
+| `gzws_scoreboard` | 5,610 | 699.2 µm² | 456 | 0 | pending counts, 4 warps x 16 registers |
+| `gzws_scheduler` | 3,965 | 460.4 µm² | 315 | 0 | issue register |
+| `gzws_former` | 3,667 | 537.5 µm² | 765 | 0 | four-entry issue queue |
+| `gzws_launch` | 1,093 | 158.4 µm² | 218 | 0 | |
+| `gzws_csr` | 873 | 124.3 µm² | 146 | 0 | |
+
+The operand words are held several times over on their way through the
+block. A read word sits in its collector (192 flops each) and then in one of
+two entries of its unit's dispatch queue, and every unit, MUL and SFU
+included, has its own two-entry queue of the full payload, so the dispatch
+queues hold 2,256 flops against 384 in the collectors. A written word passes a
+two-entry skid per unit port (696 flops) and a four-entry slot queue per bank
+(648 flops) before its bank. These structures grow with the lane count, and
+the retirement queues stay at 16 entries per port at every size. The stack
+RAM of this size uses 32 of the 256 words of its three macros.
+
+#### Layout unit by unit
+
+Each unit below ran with `make pnr PNR_UNITS=<unit> NUM_CORES=3` on a machine
+that was shared with simulation runs (load average 11 to 27 on 8 cores), so
+the times are wall-clock times under that load.
+
+| Unit | Cells | Nets routed | Router DRC violations | Setup and hold slack, WC | Setup and hold slack, BC | Place, CTS, global route, detailed route | Result |
+|---|---|---|---|---|---|---|---|
+| `gzws_csr` | 982 | 1,055 of 1,055 | 0 | +1415.1 ps, +43.5 ps | +1730.2 ps, +37.4 ps | 34 s, 11 s, 17 s, 177 s | passed |
+| `gzws_launch` | 1,504 | 1,609 of 1,609 | 0 | +1377.6 ps, +45.5 ps | +1715.2 ps, +37.1 ps | 51 s, 12 s, 35 s, 160 s | passed |
+| `gzws_former` | 3,812 | 3,908 of 3,908 | 0 | +1254.4 ps, +56.4 ps | +1663.1 ps, +39.2 ps | 67 s, 17 s, 84 s, 797 s | passed |
+
+The other seven units have not been laid out alone. The run of
+`gzws_scheduler` was stopped in its third routing iteration, when the whole
+top started detailed routing, with 1,581 and 269 violations after the first
+two.
+
+#### Routing
+
+Global routing puts almost all of the wire on the two lowest routing layers,
+which are also the layers of standard-cell pin access. In the whole top M2 and
+M3 are 36 % used and M4 to M7 at most 9 %, and in the units alone M2 and M3
+are 18 % to 52 % used against at most 31 % on M4. Global placement ended at a
+weighted routing congestion of 0.92, with the worst 0.5 % of tiles at 0.94.
+Detailed routing took 0.13 to 0.22 s of processor time per cell in the units
+alone (196 s for `gzws_csr`, 856 s for `gzws_former`), which comes to three to
+four processor hours for the whole top if it grows with the cell count. Pin
+access, which the router repeats before its first iteration, took 1,385 s of
+the 1,826 s of global routing in the whole top. That run had 8 threads and
+averaged 132 % processor use under a load average of 20 to 27, so the router
+of the whole top gets less than two of its eight threads' worth of processor
+time while the simulation runs share the machine.
+
+The register-bank macros are placed in three columns at one edge of the core
+with 4 µm channels between them, and five of the eight face their pin edge
+(75 signal pins on M4 at 0.528 µm pitch) to the back of the next column. The
+macros block M1 to M4 over their whole area, so every pin is reached by an
+M4 stub in its channel and a via to M5.
 
 `make gate` synthesizes the layout build with the flow's synthesis step, again
 whenever the RTL, a file list or the layout sizes change. It runs the kernel
@@ -233,14 +312,17 @@ No release is declared yet. The first release (variant R) needs `make pnr` to
 pass, and the layout below has not.
 
 - Layout (`make pnr`) of the whole top at the reduced size has not passed.
-  Its second attempt reached detailed routing, which was stopped at a tenth
+  The second attempt reached detailed routing, which was stopped at a tenth
   of its first iteration, about 20 minutes in, when the time for the run
-  ended. Routed nets, router DRC violations and the slack after routing are
-  therefore not measured. After global route the setup slack is
-  +436.0 ps and the hold slack +11.0 ps at the slow corner (+1508.1 ps and
-  +21.0 ps at the fast corner). The first attempt stopped at clock-tree
-  synthesis, with inputs carrying the clock tree's insertion delay as hold
-  violations. 400 MHz is therefore shown before detailed routing only.
+  ended. A third attempt on the current RTL reached detailed routing after a
+  global route with no overflow, and its outcome is not recorded here, so
+  routed nets, router DRC violations and the slack after routing are not
+  measured and 400 MHz is shown before detailed routing only. The first
+  attempt stopped at clock-tree synthesis, with inputs carrying the clock
+  tree's insertion delay as hold violations.
+- Layout unit by unit (`make pnr PNR_UNITS=units`) has passed for
+  `gzws_csr`, `gzws_launch` and `gzws_former` only. The other seven units,
+  among them the two with macros, have not been laid out alone.
 - The scheduler's wait-bound proof fails (`make formal`,
   `gzws_scheduler_wait.sby`, listed as known failing). From reset, with the
   limits at 4 and 2 and every head at the ALU, a ready warp is picked only
