@@ -234,7 +234,7 @@ the total is 61,728 cells against 57,694 flat.
 | Unit | Cells | Area | Flops | Macros | Largest state |
 |---|---|---|---|---|---|
 | `gzws_reconv` | 11,627 | 2,566.8 µm² | 1,522 | 3 | per-warp branch records, taken and exited masks, stack-read picks |
-| `gzws_dispatch` | 11,318 | 1,727.1 µm² | 2,272 | 0 | four unit queues of two full payloads (9,888 cells, 2,256 flops) |
+| `gzws_dispatch` | 11,318 | 1,727.1 µm² | 2,272 | 0 | four unit queues of two full payloads (9,888 cells, 2,256 payload flops) |
 | `gzws_writeback` | 11,180 | 1,563.7 µm² | 1,954 | 0 | write skids, write slots per bank, retirement queues of 16 per port |
 | `gzws_operand` | 6,286 | 3,513.2 µm² | 721 | 8 | two collectors of three operands |
 | `gzws_ibuf` | 6,109 | 953.5 µm² | 1,338 | 0 | two 160-bit decoded entries per warp |
