@@ -296,7 +296,9 @@ The register-bank macros are placed in three columns at one edge of the core
 with 4 µm channels between them, and five of the eight face their pin edge
 (75 signal pins on M4 at 0.528 µm pitch) to the back of the next column. The
 macros block M1 to M4 over their whole area, so every pin is reached by an
-M4 stub in its channel and a via to M5.
+M4 stub in its channel and a via to M5. Pin access found an access point for
+every macro pin (450 planar points, none missing) and for every one of the
+203,732 standard-cell pins.
 
 `make gate` synthesizes the layout build with the flow's synthesis step, again
 whenever the RTL, a file list or the layout sizes change. It runs the kernel
