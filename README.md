@@ -288,9 +288,12 @@ of the whole top gets less than two of its eight threads' worth of processor
 time while the simulation runs share the machine. In the third attempt the
 router's own pin access took 22 minutes (1,964 s of processor time) before
 its first iteration, and the first two tenths of that iteration took 4.3 and
-7.3 minutes more, with the router's memory at 5.8 and 11.9 GB. A tenth of the
-first iteration after 20 minutes, as in the second attempt, is therefore what
-this load gives rather than a router that has stopped making progress.
+7.3 minutes more, with the router's memory at 5.8 and 11.9 GB. The whole
+first iteration took 39 minutes and 6,139 s of processor time (0.11 s per
+cell, as in the units alone), ended with 16,357 violations and peaked at
+18.7 GB. A tenth of the first iteration after 20 minutes, as in the second
+attempt, is therefore what this load gives rather than a router that has
+stopped making progress.
 
 The register-bank macros are placed in three columns at one edge of the core
 with 4 µm channels between them, and five of the eight face their pin edge
