@@ -50,7 +50,7 @@ TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 COVERAGE_TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(SHIPPED_TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr gate mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr cells gate mutants clean FORCE
 
 all: lint test elab
 
@@ -246,15 +246,17 @@ synth:
 	done; exit $$status
 
 # Layout of the whole top at the reduced sizes of syn/gzws_layout.f, in its own work area.
-# PNR_UNITS can name units to lay out alone at those sizes instead, and every unit is
-# checked even when another fails.
+# PNR_UNITS can name units to lay out alone at those sizes instead, or be set to units for
+# every unit of the top, smallest first. Every unit is checked even when another fails.
 PNR_UNITS ?= gzws_top
+LAYOUT_UNITS = gzws_csr gzws_launch gzws_former gzws_scheduler gzws_scoreboard gzws_ibuf \
+	gzws_operand gzws_writeback gzws_dispatch gzws_reconv
 PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
 	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
 
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
+	@status=0; for unit in $(if $(filter units,$(PNR_UNITS)),$(LAYOUT_UNITS),$(PNR_UNITS)); do \
 	  suffix=_$${unit#gzws_}; [ "$$suffix" = _top ] && suffix=; \
 	  area=asap7/gzws_$(BUILD)_layout$$suffix/base; \
 	  $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
@@ -263,6 +265,14 @@ pnr:
 	  echo "unit $$unit"; \
 	  syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
 	done; exit $$status
+
+# cell, area and flop counts per module instance and per unit of the layout build, from the
+# flow's synthesis with every module kept, in its own work area, outside CI
+cells:
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/build/syn-hier GZWS_BUILD=$(BUILD) GZWS_SIZE=layout \
+	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	@awk -f syn/cells.awk build/syn-hier/reports/asap7/gzws_$(BUILD)_layout/base/synth_stat.txt
 
 # gate-level check of the layout build's synthesized netlist, outside CI
 GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
