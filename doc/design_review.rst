@@ -65,14 +65,15 @@ assertions in ``dv/checkers``.
        active group issues at most every third cycle and never switches, so
        a ready warp in another group waits without bound.
      - serious
-     - The active group sets priority only, the pick falls to other groups
-       when it has no eligible warp, and the group moves when an outside warp
-       has waited GROUP_WAIT_LIMIT cycles.
+     - The active group sets priority only, and the pick falls to other
+       groups when it has no request. A warp that has waited
+       ``GROUP_WAIT_LIMIT`` cycles outside the group is served in place in the
+       priority set (DR30, DR31 and the third round below).
      - ``make perf-groups`` (issue rate at group sizes 1, 2, 4 and 16);
-       ``perf_group_move``; a checker that the active group moves only for an
-       overdue warp or a stall; the scheduler proof to 48 cycles from reset
-       (``gzws_scheduler.sby``). The wait-bound proof
-       (``gzws_scheduler_wait.sby``) fails and is a known issue.
+       ``perf_group_move``; ``sched_group_fallback`` on build C and at fetch
+       groups of one; ``sched_overdue_in_place`` and ``sched_overdue_sfu``
+       (an overdue warp served in place without a group move, also when short
+       of SFU credits); the wait-bound proof (``gzws_scheduler_wait.sby``).
    * - DR7
      - Records of a destination-less ALU instruction look like branch
        outcomes and resolve a pending branch on the wrong threads.
@@ -242,8 +243,91 @@ assertions in ``dv/checkers``.
        it requests again. A warp shut out by another warp's reservation
        counts as refused, so the warps waiting on a unit take its reservation
        in the order they started to starve.
-     - scheduler wait checker in every top-level test. The wait-bound proofs
-       (``gzws_scheduler_wait.sby``, from reset and from a free start that
-       meets the scheduler invariants) still fail after the fix, with waits
-       of 42 cycles made of phases that the stated bound does not add up, and
-       are a known issue.
+     - scheduler wait checker in every top-level test; the wait-bound proof
+       (``gzws_scheduler_wait.sby``), which passes since the pick was changed
+       as in the third round below.
+
+Review of the scheduler change
+------------------------------
+
+The wait-bound proof showed that an overdue warp which moved its whole fetch
+group, and an overdue member which held the group in place, let a ready warp
+wait past any stated bound. The pick was changed to serve overdue warps in
+place, in a priority set of the active group's members, the reservation
+holders and the overdue warps. One reviewer with the requirements and the
+changed plan found the faults below, and the plan took the fixes before the
+RTL was changed. The rows keep the reviewer's numbering, which continues after
+DR25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR26
+     - Charging a former-queue entry on every pick lets four warps that pick
+       EXIT fill the count with an empty queue, so the former never pops and
+       every other warp hangs. Exempting CTRL from the check alone lets warps
+       looping on NOP and JMP move the pointer past a waiting ALU warp for
+       ever.
+     - serious
+     - CTRL takes no entry and no credit. The queue is checked for the
+       round-robin winner only, and a winner turned back by a full queue holds
+       its turn with no other pick in that cycle.
+     - ``sched_ctrl_full_queue`` on both builds, with the wait checker on;
+       assertion ``a_charge_matches_queue`` (charged entries equal the queue's
+       contents) in every top-level test
+   * - DR27
+     - The stated wait bound put the credit phase before the pointer phase. A
+       warp that needs four credits can lose them during its turn to a
+       one-credit warp picked just before it, older reservations each last
+       until their holder is picked, and gathering *k* credits takes up to
+       ROWS returns, so the true bound is quadratic in NUM_WARPS and grows with
+       ROWS.
+     - serious
+     - The bound is derived phase by phase with ROWS and the two environment
+       bounds (a credit returned within B cycles, a full queue popped within Q
+       cycles), and stated in the interface specification.
+     - ``gzws_scheduler_wait.sby`` (unbounded, k-induction with the scheduler
+       invariants and a pick-round lemma); the same bound as
+       ``a_wait_bound`` in every top-level test
+   * - DR28
+     - Type parameters passed down to the units are rejected by the older
+       built-in SystemVerilog reader of Yosys.
+     - serious
+     - The flow reads the design through read_slang only. The sizes are not
+       yet parameters of ``gzws_top``, so the case does not arise in the
+       current RTL.
+     - ``make elab`` and ``make synth`` read the design through read_slang
+   * - DR29
+     - A reservation holder takes every returning credit while one-credit
+       warps of the same unit are refused, so the issue slot idles, contrary
+       to a slot that never idles while a warp is eligible.
+     - minor
+     - The guarantee is restated: the slot never idles while a request exists
+       that no reservation blocks.
+     - the issue-loss probe (``gzws_top_issue_loss_checker``), which charges
+       reservation stalls as a cause of their own
+   * - DR30
+     - With one shared pointer and fetch groups of one warp, every priority
+       pick returns the pointer to just after the active warp, so the picks
+       outside the group serve only the next two warps and the rest wait
+       ``GROUP_WAIT_LIMIT`` cycles every time.
+     - minor
+     - Each level has its own pointer, which moves only on a pick at its
+       level.
+     - ``sched_group_fallback`` on build C and at fetch groups of one (every
+       outside warp picked within 32 cycles)
+   * - DR31
+     - A trapped warp draining 300-cycle loads is live, but neither exited,
+       at a barrier nor blocked on a long-latency result, so its group cannot
+       move for the whole drain.
+     - minor
+     - A stopped or trapped warp that is draining counts as exited for the
+       group rule.
+     - ``sched_trap_drain`` on build C (group moves off a group whose other
+       member is stopped)
