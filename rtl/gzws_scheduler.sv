@@ -227,8 +227,8 @@ module gzws_scheduler
   assign pick_valid = arbiter_grant_valid && !queue_blocked;
   assign pick_onehot = pick_valid ? arbiter_grant : '0;
 
-  // A held warp that has lost its request gives the hold to the next winner the full queue
-  // turns back, which would otherwise lose its turn to warps earlier in the order.
+  // Any pick ends the hold, so a held warp that has lost its request cannot pull the priority
+  // pointer back after other warps have been picked past it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid_q    <= 1'b0;
@@ -239,7 +239,7 @@ module gzws_scheduler
       held_warp_q     <= pick_warp;
       held_priority_q <= pick_priority;
     end else if (held_valid_q) begin
-      held_valid_q <= eligible_q[held_warp_q] && !pick_onehot[held_warp_q];
+      held_valid_q <= eligible_q[held_warp_q] && !pick_valid;
     end
   end
 

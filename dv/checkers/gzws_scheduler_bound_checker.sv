@@ -43,7 +43,7 @@ module gzws_scheduler_bound_checker
   function automatic int wait_bound(int return_gap, int pop_gap);
     int pick_round;
     int reservation;
-    pick_round  = (NUM_WARPS * (NUM_WARPS - 1) / 2 + 2) * (pop_gap + 1);
+    pick_round  = (NUM_WARPS + 1) * (pop_gap + 1);
     reservation = ROWS * return_gap + pick_round;
     return 2 + GROUP_WAIT_LIMIT + CREDIT_WAIT_LIMIT + (CREDIT_WAIT_LIMIT + 1) * pick_round +
         (NUM_WARPS - 1) * (reservation + 3) + 2 + reservation;

@@ -88,6 +88,17 @@ module gzws_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     held_request && pick_valid |-> pick_warp == held_warp_q);
 
+  // the hold ends at the next pick of any warp
+  a_pick_ends_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |=> !held_valid_q);
+
+  a_hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_valid_q && eligible_q[held_warp_q] && !pick_valid && !queue_blocked |=>
+      held_valid_q && held_warp_q == $past(
+      held_warp_q
+  ));
+
   // each pointer moves only on a pick at its own level, to just above the pick
   logic [NUM_WARPS-1:0] above_pick;
 

@@ -23,7 +23,7 @@ module gzws_scheduler_formal
   localparam int POP_BOUND = `GZWS_POP_BOUND;
 
   // phases of the wait bound, as in the checker's formula
-  localparam int PICK_ROUND = (NUM_WARPS * (NUM_WARPS - 1) / 2 + 2) * (POP_BOUND + 1);
+  localparam int PICK_ROUND = (NUM_WARPS + 1) * (POP_BOUND + 1);
   localparam int RESERVATION = ROWS * RETURN_BOUND + PICK_ROUND;
   localparam int IN_SET_LIMIT = CREDIT_WAIT_LIMIT + (CREDIT_WAIT_LIMIT + 1) * PICK_ROUND;
   localparam int STARVING_LIMIT = (NUM_WARPS - 1) * (RESERVATION + 3) + 2;
