@@ -149,10 +149,10 @@ The former queue is checked for the round-robin winner only. When the winner
 needs a queue entry and the queue is full, nothing is picked in that cycle,
 neither pointer moves and the winner is held. A held warp is picked first as
 soon as it requests again, at the level that picked it, even when another
-warp has meanwhile joined the priority set or come earlier in the order. A
-held warp that has lost its request, for example to a lack of credits, passes
-the hold to the next winner that the full queue turns back, so that winner
-keeps its turn too.
+warp has meanwhile joined the priority set or come earlier in the order. The
+hold ends at the next pick of any warp. A held warp that has lost its request,
+for example to a lack of credits, lets the other warps be picked, and the next
+winner that the full queue turns back takes over the hold.
 Checking the queue for every warp instead let the picks of CTRL heads, which
 need no entry, move the pointer in the cycles when the queue was full, and one
 warp could then lose every freed entry to another.
@@ -207,7 +207,7 @@ leaves neither the priority set nor starvation before it is picked. A ready
 member of the active group keeps the group from stalling, an overdue warp stays
 overdue, and a starving warp keeps its flag and, once it has it, its
 reservation. *N* is ``NUM_WARPS``, *B* and *Q* are the environment bounds of
-the statement, a pick round is *P* = (*N* (*N* - 1) / 2 + 2)(*Q* + 1) cycles and
+the statement, a pick round is *P* = (*N* + 1)(*Q* + 1) cycles and
 a reservation *T* = ``ROWS`` *B* + *P* cycles.
 
 .. list-table::
@@ -230,16 +230,12 @@ A pick round is a run of cycles in which the warp requests in the priority
 set. Before each pick the full former queue can turn the winner back for up
 to *Q* cycles, so each pick costs at most *Q* + 1 cycles. A warp held from
 before the round can be picked once and can leave the priority pointer
-anywhere. After that, each pick at the priority level moves the pointer
-towards the waiting warp, except a held pick. A held warp that stops
-requesting keeps its hold until the full queue turns back another winner, so
-warps can be picked past it in the meantime, and its pick moves the pointer
-back to just above it. Each held pick serves a hold taken after the previous
-held pick, when the pointer was already above the warp served then, so the
-held picks of one round come in increasing pointer order and a round holds at
-most *N* (*N* - 1) / 2 picks of other warps besides the one held from before.
-If a hold also ended at the next pick of any other warp, a round would hold at
-most *N* of them.
+anywhere. Because any pick ends a hold, every later held pick serves a winner
+that the full queue turned back under the same pointer while the waiting warp
+was requesting, which is the warp the pointer would pick anyway. Each pick
+after the first therefore moves the pointer towards the waiting warp, which
+is picked after at most *N* - 1 others, and a round holds at most *N* + 1
+picks.
 
 In the set, each refused cycle counts towards ``CREDIT_WAIT_LIMIT``. The
 pointer can pass the warp while it is refused, so every refusal can cost a

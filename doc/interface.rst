@@ -777,7 +777,7 @@ ready until it is picked. It is picked after at most
 
 cycles in which it is ready and not picked, where
 
-   *P* = (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) and
+   *P* = (``NUM_WARPS`` + 1)(*Q* + 1) and
    *T* = ``ROWS`` *B* + *P*,
 
 provided that the units and the former meet two bounds:
@@ -786,6 +786,6 @@ provided that the units and the former meet two bounds:
   credit in every *B* consecutive cycles,
 * a full former queue pops an entry in every *Q* consecutive cycles.
 
-At the shipped sizes *W* = 129 + 4026 (*Q* + 1) + 64 *B*, which is 8245 cycles
+At the shipped sizes *W* = 129 + 561 (*Q* + 1) + 64 *B*, which is 1315 cycles
 for *B* = *Q* = 1. The bound holds for both builds. In build R, with one fetch
 group, no warp is ever outside the priority set.

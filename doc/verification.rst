@@ -1186,7 +1186,7 @@ after five minutes.
      - 9 s, cover 85 s
      - ``make formal``
    * - a ready warp is picked within the wait bound of :doc:`interface`
-       (section Performance), 203 cycles at the proof size with *B* = *Q* = 2,
+       (section Performance), 140 cycles at the proof size with *B* = *Q* = 2,
        at fetch groups of 2, 1 and 4 warps
      - ``gzws_scheduler_wait``, ``bound``, ``bound_g1``, ``bound_g4``
      - unbounded, induction depth 3, with the round lemma assumed
@@ -1194,10 +1194,10 @@ after five minutes.
        ``c_reserve_served`` (25), ``c_every_phase`` (26), in
        ``cover`` of ``gzws_scheduler``; all four in ``cover_g1`` and the last
        two in ``cover_g4``; ``c_two_reservations`` (1) in ``cover_free``
-     - 206 s for all tasks of the file
+     - 170 s for all tasks of the file
      - ``make formal``
    * - round lemma: a warp requesting in the priority set is picked within a
-       round, (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) cycles
+       round, (``NUM_WARPS`` + 1)(*Q* + 1) cycles
      - ``gzws_scheduler_wait``, ``round``, ``round_g1``, ``round_g4``
      - unbounded, ``abc bmc3`` to depth 26 from every state that meets the
        scheduler invariants
@@ -1212,7 +1212,7 @@ after five minutes.
        ``invariants_g1``, ``invariants_g4``
      - unbounded, induction depth 4
      - (the covers above)
-     - 98 s for both tasks of ``gzws_scheduler``
+     - 77 s for both tasks of ``gzws_scheduler``
      - ``make formal``
 
 The hazard harness runs on both variants. The scheduler and scoreboard do not
@@ -1369,8 +1369,8 @@ and of all 4 warps. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to
 all by defines in the ``read_slang`` lines of the ``.sby`` files. The shipped
 builds use limits of 64 and 16. The counters are sized from the same
 parameters and compared with them, so the proof checks the same logic with
-shorter counts. At these sizes a pick round *P* is 24 cycles, a reservation
-*T* 28 and the wait bound 203 cycles.
+shorter counts. At these sizes a pick round *P* is 15 cycles, a reservation
+*T* 19 and the wait bound 140 cycles.
 
 The harness assumes that a ready warp stays ready with the same head and
 sub-warp count until it is picked and is then neither waiting on a
@@ -1411,20 +1411,17 @@ Scheduler, Wait bound), in three steps with no circular assumption:
    reservation, with the served and the still older warps together fewer
    than ``NUM_WARPS``.
 
-Runs of the ``round`` task with other limits, on copies of the harness, show
-that the lemma is tight at the proof size. From a state that meets the
-invariants, a run of 23 cycles, the longest the lemma allows, is reached at
-step 23. With the limit at (``NUM_WARPS`` + 1)(*Q* + 1) = 15 cycles the task
-fails at step 15: warp 0 requests from step 0 and is picked after warps 3, 1,
-3, 2 and 3. Warp 2, held from step 4, does not request at steps 5 and 8,
-when warps 1 and 3 are picked, and is served at step 11 after the pointer has
-passed it, which moves the pointer back, so warp 3 is picked again. In a copy of the RTL in which a hold also ends at
-the next pick of any other warp (``!pick_valid`` in place of
-``!pick_onehot[held_warp_q]`` in the hold register), the ``round`` task
-passes with that limit of 15, and so does the ``bound`` task with rounds of
-15 cycles. In a copy in which overdue warps are left out of the priority
-set, the ``bound`` task fails its induction step on the count of cycles
-outside the set.
+A run of the ``round`` task on a copy of the harness with the round one
+cycle shorter shows that the lemma is tight at the proof size. It fails at
+step 14: warp 0 requests from step 0 and is picked after warps 2, 1, 2 and 3,
+with the full queue turning back every winner for two cycles first. Warp 2 is
+held from before the run, and each later pick is the one the pointer makes
+towards warp 0. Before the hold ended at any pick, a held warp that stopped
+requesting kept its hold while others were picked past it, and the lemma
+needed rounds of (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) = 24
+cycles at this size. In a copy in which overdue warps are left out of the
+priority set, the ``bound`` task fails its induction step on the count of
+cycles outside the set.
 
 The ``cover`` task of ``gzws_scheduler.sby`` runs from reset and reaches an
 overdue warp picked in place outside the active group and a full former queue
@@ -1463,8 +1460,9 @@ Every task of the tables above and below was run on its own with
 operand tasks were run on the RTL before the held pick winner and the
 refactored reconvergence unit, which they do not read, and the hazard and
 reconvergence tasks again after that change. The scheduler files were run
-on the two-level pick, each as a whole with ``sby -f -j 2`` as ``make formal``
-runs it, and their process time is that of all their tasks. The
+on the two-level pick with a hold that ends at any pick, each as a whole with
+``sby -f -j 2`` as ``make formal`` runs it, and their process time is that of
+all their tasks. The
 wall time is the task's elapsed time and the process time is the processor
 time that SymbiYosys reports, Yosys front end included. ``make formal`` runs
 the files one after another in name order, also under ``make -j``, and passes
@@ -1552,14 +1550,14 @@ at once.
      - 85 s
    * - ``gzws_scheduler`` ``invariants`` and ``cover`` in one run with ``-j 2``
      - pass: the invariants unbounded, covers reached at steps 6, 6, 25 and 26
-     - 101 s
-     - 98 s
+     - 77 s
+     - 77 s
    * - ``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``
      - pass: the round lemma and the bound unbounded at groups of 2, 1 and 4
        warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25
        and 26, and ``cover_free`` step 1
-     - 153 s
-     - 206 s
+     - 105 s
+     - 170 s
 
 Mutants
 -------

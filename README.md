@@ -167,10 +167,12 @@ proved unbounded by k-induction or PDR on both variants:
 - the reconverged mask equals the diverged mask less the threads that exited in
   between.
 
-The scheduler's wait bound (a ready warp is picked within 2 x
-`GROUP_WAIT_LIMIT` + `CREDIT_WAIT_LIMIT` + `NUM_WARPS` x 8 cycles, checked with
-the two limits set to 4 and 2) holds to 48 cycles from reset but fails beyond,
-as listed under known issues. Cover tasks show every case reached, and every
+The scheduler's wait bound (a ready warp is picked within the bound of
+`doc/interface.rst`, built from pick rounds of (`NUM_WARPS` + 1)(*Q* + 1)
+cycles, or 1315 cycles at the shipped sizes when a unit with charged credits
+returns one in every cycle and a full former queue pops in every cycle) is
+proved unbounded with the two limits set to 4 and 2 and both gaps at 2
+cycles, where it is 140 cycles. Cover tasks show every case reached, and every
 property also runs as a bound assertion in every top-level test. The table of
 proofs, with depths, covers and run times, is in `doc/verification.rst`.
 
