@@ -185,10 +185,11 @@ proofs, with depths, covers and run times, is in `doc/verification.rst`.
 
 In both builds the worst setup path runs from the scheduler's credit or
 reservation registers through the credit check and the pick into the credit
-counters. Build R was synthesized on the current RTL. Build C was synthesized
+counters. Build R was synthesized on the RTL of commit e7a3923 and build C
 before the scheduler change of DR25 and the reconvergence unit's split into
-smaller modules, and was not run again because its technology mapping takes
-about 85 minutes (build R takes about 35). Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
+smaller modules. Neither was run again on the current RTL, whose scheduler,
+instruction buffer and write slots have changed since, because the technology
+mapping takes about 35 minutes for build R and 85 for build C. Every register bank (1024 x 32) maps to four `fakeram7_256x32` macros and the
 stack RAM (256 x 128) to four more, 260 macros in all, through
 `syn/gzws_ram_1rw.sv`. The behavioral `rtl/gzws_ram_1rw.sv` stays the simulation
 model, and `syn/fakeram7_256x32.sv` models the macro for the gate-level check.
@@ -219,17 +220,23 @@ of the unit's own leaves, as on the balanced tree of the whole top. The paths
 between units are timed only with the port budgets of the SDC (500 ps outside
 the unit at each end), not as wired in the top.
 
-| Layout of the whole top at the reduced size (`make pnr`) | Slow corner (WC) | Fast corner (BC) |
+| Layout of the whole top at the reduced size (`make pnr`, RTL of commit e7a3923) | Slow corner (WC) | Fast corner (BC) |
 |---|---|---|
 | cells, macros and area after synthesis | 57,694, 11, 11,728 µm² | |
-| worst setup slack after clock-tree synthesis | +569.5 ps | |
+| cells and area after layout (fill cells left out) | 58,960, 12,132 µm² | |
 | worst setup and hold slack after global route | +509.6 ps, +49.4 ps | hold +10.6 ps |
-| global route | 59,444 nets, 420,572 µm, no overflow | |
-| routed nets, router DRC violations, slack after detailed routing | not measured, see below | |
+| routed nets and router DRC violations after detailed routing | 59,503 of 59,503, 0 | |
+| worst setup and hold slack after detailed routing | +548.3 ps, +30.8 ps | +1495.5 ps, +14.7 ps |
+| run time, global route and detailed route (8 threads, shared machine) | 2 h 50 min in all, 30 min and 99 min | |
+| peak memory of the detailed router | 20.1 GB | |
 
-These figures are from the flow's own reports of the run on the current RTL
-(`4_cts_final.rpt` and `5_global_route.rpt`, which give setup slack at the
-slow corner only).
+The run passed `syn/check_reports.sh`, which reads the routed-net, router DRC
+and slack figures above from the flow's reports of both corners. It laid out
+the RTL of commit e7a3923, before the scheduler's two-level pick, the held
+fetch credits and the lane-by-lane launch writes, so it is not a layout of the
+current RTL. `make gate` on the synthesized netlist of that run passed the
+kernel `random_sixteen` (seed 1) in Verilator, and in Icarus, started from
+unknown values, every control output was known 25 cycles after reset.
 
 #### Cells by unit
 
@@ -285,22 +292,14 @@ which are also the layers of standard-cell pin access. In the whole top M2 and
 M3 are 36 % used and M4 to M7 at most 9 %, and in the units alone M2 and M3
 are 18 % to 52 % used against at most 31 % on M4. Global placement ended at a
 weighted routing congestion of 0.92, with the worst 0.5 % of tiles at 0.94.
-Detailed routing took 0.13 to 0.22 s of processor time per cell in the units
-alone (196 s for `gzws_csr`, 856 s for `gzws_former`), which comes to three to
-four processor hours for the whole top if it grows with the cell count. Pin
-access, which the router repeats before its first iteration, took 1,385 s of
-the 1,826 s of global routing in the whole top. That run had 8 threads and
-averaged 132 % processor use under a load average of 20 to 27, so the router
-of the whole top gets less than two of its eight threads' worth of processor
-time while the simulation runs share the machine. In the third attempt the
-router's own pin access took 22 minutes (1,964 s of processor time) before
-its first iteration, and the first two tenths of that iteration took 4.3 and
-7.3 minutes more, with the router's memory at 5.8 and 11.9 GB. The whole
-first iteration took 39 minutes and 6,139 s of processor time (0.11 s per
-cell, as in the units alone), ended with 16,357 violations and peaked at
-18.7 GB. A tenth of the first iteration after 20 minutes, as in the second
-attempt, is therefore what this load gives rather than a router that has
-stopped making progress.
+Detailed routing of the whole top took 99 minutes and 5.5 processor hours on 8
+threads, on a machine shared with simulation runs for most of that time. Its
+pin access took 22 minutes before the first iteration, and the iterations
+ended with 16,357, 2,156, 1,490, 61, 10, 6, 6 and 0 violations. The earlier
+attempt that was stopped a tenth of the way into its first iteration after 20
+minutes had therefore not stalled. In the units alone detailed routing took
+0.13 to 0.22 s of processor time per cell (196 s for `gzws_csr`, 856 s for
+`gzws_former`).
 
 The register-bank macros are placed in three columns at one edge of the core
 with 4 µm channels between them, and five of the eight face their pin edge
@@ -318,39 +317,32 @@ from X in Icarus and checks that every valid and ready output, `irq`,
 on `syn/gzws_gate_cells.v`, nonblocking models of the two flop cells that the
 netlist uses, because it evaluates the library's flop tables as blocking
 updates in one block, and a flop could then take the value that its upstream
-flop loads at the same edge. Icarus keeps the library's own cell models. On the
-current RTL at the layout size (57,694 cells, 11 macros), the kernel passes and
-every control output is known after reset (run through `syn/gate.sh`, the
-recipe of `make gate`).
+flop loads at the same edge. Icarus keeps the library's own cell models. It
+passes on the netlist of the layout above, as stated there, and has not been
+run on the current RTL.
 
 ## Known issues
 
 No release is declared yet. The first release (variant R) needs `make pnr` to
-pass, and the layout below has not.
+pass on the current RTL, and the layout that passed is of an earlier RTL.
 
-- Layout (`make pnr`) of the whole top at the reduced size has not passed.
-  The second attempt reached detailed routing, which was stopped at a tenth
-  of its first iteration, about 20 minutes in, when the time for the run
-  ended. A third attempt on the current RTL reached detailed routing after a
-  global route with no overflow, and its outcome is not recorded here, so
-  routed nets, router DRC violations and the slack after routing are not
-  measured and 400 MHz is shown before detailed routing only. The first
-  attempt stopped at clock-tree synthesis, with inputs carrying the clock
-  tree's insertion delay as hold violations.
+- The whole-top layout (`make pnr`) has passed only on the RTL of commit
+  e7a3923. The current RTL differs in the scheduler's pick, the held fetch
+  credits and the lane-by-lane launch writes, and has not been synthesized or
+  laid out. `make synth` has not been run on the current RTL of either build.
 - Layout unit by unit (`make pnr PNR_UNITS=units`) has passed for
-  `gzws_csr`, `gzws_launch` and `gzws_former` only. The other seven units,
-  among them the two with macros, have not been laid out alone.
-- The scheduler's wait-bound proof fails (`make formal`,
-  `gzws_scheduler_wait.sby`, listed as known failing). From reset, with the
-  limits at 4 and 2 and every head at the ALU, a ready warp is picked only
-  after 42 cycles: outside the active group, behind winners held for a full
-  former queue, behind an older warp's ALU reservation and then waiting for
-  credits. From a free start that meets the proved scheduler invariants, an
-  overdue warp that is not ready keeps its group active past the bound. Before
-  the held-winner and shut-out rules of DR25, waits of 50 and 64 cycles were
-  found, growing with the depth searched. On the current RTL a search for a
-  50-cycle wait ran out of time at step 61, so it is not shown whether the wait
-  is bounded by some larger figure, nor that it is bounded at all.
+  `gzws_csr`, `gzws_launch` and `gzws_former` only, on the RTL of commit
+  e7a3923. The other seven units, among them the two with macros, have not
+  been laid out alone.
+- The scheduler's wait bound holds by proof, but at the shipped sizes it is
+  1315 cycles even with a credit returned and a queue entry freed in every
+  cycle, and in the top-level tests the bound that the checker derives from
+  the gaps it measured is far above the longest waits seen. Kernels with tight
+  limits of their own (`sched_group_fallback`, `sched_overdue_in_place`,
+  `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
+- While every live group is stalled, the active group moves to the next group
+  with a live warp in every cycle. The rule allows it and no wait grows from
+  it, but it is not a settled state.
 - `make sweep` has not finished on one commit. Its 8 points and 12 builds all
   passed before the scheduler change of DR25 (9 builds, 105 runs). After it,
   `min` (both variants), `two_banks`, `eight_rows` and `wide_lanes` have run
