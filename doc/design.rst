@@ -76,6 +76,26 @@ warp holding a unit reservation share the pick priority. A reservation holder
 outside the group needs it, because a warp inside the group may wait on the
 reserved unit and keep the group from moving.
 
+Fetch credits
+-------------
+
+Each warp has two buffer entries and the fetch model two credits for them. A
+credit normally goes back in the cycle after its entry is popped. While a
+branch, JMP, EXIT or BAR of the warp is in the buffer, or has been popped and
+the warp has not yet been ready to issue again, the credit of a popped entry is
+held in a per-warp count instead. An instruction fetched with it would lie past
+the control flow, and a taken branch would flush it, so the fetch slot it used
+would be lost. The fetch port carries one instruction per cycle over all warps,
+so one-sub-warp instructions need every slot: on a loop of 30 instructions two
+flushed fetches per iteration cap the issue rate near 30/32.
+
+The reconvergence unit sees a popped instruction one cycle later, so its ready
+flag is ignored in the cycle after the pop. Held credits are returned once the
+warp is ready again, in cycles in which no pop returns a credit, chosen
+round-robin among warps. A command for the warp (REDIRECT, STOP or START)
+clears the count, because it gives the fetch model two new credits. A held
+credit therefore delays only the fall-through of a branch that is not taken.
+
 Units
 -----
 
@@ -256,15 +276,18 @@ for a warp that owes none is taken from its skid, dropped and reported as
 after the last record is taken it stays nonzero until that record's writes are
 done, and a repeated copy would pass.
 
-A launch register beat writes one register of one row in every lane, so it
-needs the same bank in all lanes in one cycle. It bypasses the slots and is
-written in a cycle in which no lane has an urgent read on its bank and no slot
-queue of that bank holds an entry. Once it has waited ``LAUNCH_WAIT_LIMIT``
-cycles it is overdue. The slot writes of its bank are then held in every lane
-and the launch write goes in the first cycle without an urgent read on that
-bank. The writes are held in every lane, not only in the lanes with an urgent
-read, because writes in the other lanes would push their reads back until
-those became urgent in turn.
+A launch register beat writes one register of one row in every lane, all on
+one bank. It bypasses the slots and is written lane by lane: a lane takes the
+bank in a cycle in which it has no urgent read on it and its slot queue of that
+bank is empty (in variant R the one queue of the bank, in variant C the lane's
+own queue), and the beat is taken in the cycle its last lane is written. Once
+the beat has waited ``LAUNCH_WAIT_LIMIT`` cycles it is overdue. Every remaining
+lane without an urgent read is then written at once, and the slot writes of
+the bank are held in the slot queues of those lanes for that cycle. A write of
+the whole row in one cycle would wait in variant C for all sixteen lanes to have
+an empty queue on the bank at the same time, which under steady writeback
+happens in about one cycle in a hundred, so nearly every beat waited out the
+limit and the launch of sixteen warps stretched over thousands of cycles.
 
 Collectors and dispatch
 -----------------------
@@ -318,6 +341,10 @@ Budgets
      - 2.5 ns at the slow corner, about two 32-bit adds of logic per stage
    * - issue
      - one instruction per cycle, one sub-warp per cycle from the former
+   * - fetch
+     - one instruction per cycle over all warps, so one-sub-warp instructions
+       need every fetch slot, and no credit may be spent past unresolved
+       control flow
    * - collector occupancy
      - one cycle without conflicts, with forwarded read data and same-cycle
        refill, plus one per lost arbitration

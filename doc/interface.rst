@@ -473,8 +473,16 @@ The block presents at most one fetch command per cycle and never presents a
 credit and a command of the same warp in the same cycle. Instructions of a warp
 presented in the cycle of its command are dropped. The fetch model presents
 only new-stream instructions of the warp from the cycle after the command. A
-credit is returned each time an instruction leaves the buffer by issue, so the
-credits returned after a command always belong to the new stream. An
+credit is returned each time an instruction leaves the buffer by issue, except
+while a control-flow instruction of the warp (an ALU instruction with the
+branch flag, or a JMP, EXIT or BAR) is in its buffer or has issued and the warp
+has not yet become ready to issue again. The block then holds the credit,
+because an instruction fetched with it would lie past the control flow and be
+flushed by a redirect. Held credits are returned when the warp becomes ready
+again without a command, at most one credit per cycle over all warps, and a
+command for the warp drops them, since it gives the fetch model two new
+credits. The credits returned after a command therefore always belong to the
+new stream. An
 instruction of a stopped warp is dropped without error. An instruction for a
 warp that has not been started since reset, or for a running warp without a
 credit, is dropped and sets a protocol-error bit (see `Errors and traps`_).
@@ -683,9 +691,11 @@ Where requests meet
      - round-robin among units into the bank's write slots, and each bank
        writes its slots in the order they were filled
    * - launch register write and unit records on one bank
-     - the launch write takes only a bank that no unit record wants, until it
-       has waited ``LAUNCH_WAIT_LIMIT`` cycles, then it goes ahead of unit
-       records but not ahead of a read that has waited ``READ_WAIT_MAX`` cycles
+     - the launch write is made lane by lane, and a lane takes the bank only
+       when no unit record waits to write it in that lane, until the write has
+       waited ``LAUNCH_WAIT_LIMIT`` cycles; then its remaining lanes go ahead of
+       unit records but not ahead of a read that has waited ``READ_WAIT_MAX``
+       cycles
    * - several records of one port complete in one cycle
      - they retire in the order they were taken, one per cycle
    * - read and write of one register of one thread
@@ -695,6 +705,8 @@ Where requests meet
      - the instruction is dropped
    * - command and credit of one warp
      - the credit is not presented; the command gives two new credits
+   * - command and credits held behind control flow
+     - the held credits are dropped; the command gives two new credits
    * - two warps eligible in one cycle
      - round-robin
    * - two complete sub-warps for one unit
