@@ -13,10 +13,15 @@ module gzws_ibuf
     input  fetch_ctrl_t                  reconv_ibuf_ctrl,
     input  logic                         sched_ibuf_pop_valid_s0,
     input  warp_t                        sched_ibuf_pop_warp_s0,
+    input  logic         [NUM_WARPS-1:0] reconv_sched_ready,
     output logic         [NUM_WARPS-1:0] ibuf_head_valid,
     output instr_t       [NUM_WARPS-1:0] ibuf_head_instr,
     output errors_t                      ibuf_csr_error
 );
+
+  localparam int HELD_W = $clog2(IBUF_DEPTH + 1);
+
+  typedef logic [HELD_W-1:0] held_t;
 
   typedef enum logic [1:0] {
     WARP_IDLE    = 2'd0,
@@ -62,6 +67,26 @@ module gzws_ibuf
   logic        [NUM_WARPS-1:0] entry_update;
   logic        [NUM_WARPS-1:0] head_valid_d;
   logic        [NUM_WARPS-1:0] next_valid_d;
+
+  // credits held behind control flow
+  logic        [NUM_WARPS-1:0] head_flow;
+  logic        [NUM_WARPS-1:0] next_flow;
+  logic        [NUM_WARPS-1:0] flow_in_buffer;
+  logic        [NUM_WARPS-1:0] flow_out_q;
+  logic        [NUM_WARPS-1:0] flow_fresh_q;
+  logic        [NUM_WARPS-1:0] flow_pop;
+  held_t       [NUM_WARPS-1:0] credit_held_q;
+  logic                        pop_hold;
+  logic                        pop_credit;
+  logic        [NUM_WARPS-1:0] release_request;
+  logic        [NUM_WARPS-1:0] release_grant;
+  logic                        release_any;
+  warp_t                       release_warp;
+  logic                        release_fire;
+
+  function automatic logic is_flow(unit_e unit, logic [OPCODE_W-1:0] opcode, logic branch);
+    return (unit == UNIT_ALU && branch) || (unit == UNIT_CTRL && opcode != CTRL_NOP);
+  endfunction
 
   // A pop is honored only on a valid head, so a stray pick never returns a credit that
   // the fetch model does not owe.
@@ -171,15 +196,86 @@ module gzws_ibuf
     end
   end
 
+  // A credit is held while a branch, jump, exit or barrier of its warp is in the buffer or
+  // not yet resolved, because fetch would spend it on an instruction past the control flow,
+  // which a redirect then flushes. A command for the warp restores every credit, so the held
+  // ones are dropped with the flush, and the others go out when the warp runs again.
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      head_flow[warp] = head_valid_q[warp] &&
+          is_flow(head_instr_q[warp].unit, head_instr_q[warp].opcode, head_instr_q[warp].branch);
+      next_flow[warp] = next_valid_q[warp] &&
+          is_flow(next_instr_q[warp].unit, next_instr_q[warp].opcode, next_instr_q[warp].branch);
+      flow_in_buffer[warp] = head_flow[warp] || next_flow[warp];
+      flow_pop[warp] = warp_pop[warp] && head_flow[warp];
+      release_request[warp] = credit_held_q[warp] != '0 && !flow_in_buffer[warp] && !flow_out_q[warp] &&
+          !warp_flush[warp];
+    end
+  end
+
+  // the reconvergence unit sees an issued instruction one cycle after its pop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_out_q   <= '0;
+      flow_fresh_q <= '0;
+    end else begin
+      flow_fresh_q <= flow_pop;
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (warp_flush[warp]) begin
+          flow_out_q[warp] <= 1'b0;
+        end else if (flow_pop[warp]) begin
+          flow_out_q[warp] <= 1'b1;
+        end else if (flow_out_q[warp] && !flow_fresh_q[warp] && reconv_sched_ready[warp]) begin
+          flow_out_q[warp] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // a credit that would meet its own warp's command is dropped
+  assign pop_hold   = (pop_decode & (flow_in_buffer | flow_out_q)) != '0;
+  assign pop_credit = pop_valid && !pop_flushed && !pop_hold;
+
+  gzws_rr_arbiter #(
+      .NUM_REQUESTS(NUM_WARPS)
+  ) u_release_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (release_request),
+      .advance    (release_fire),
+      .grant      (release_grant),
+      .grant_valid(release_any),
+      .grant_index(release_warp)
+  );
+
+  assign release_fire = release_any && !pop_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_held_q <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (warp_flush[warp]) begin
+          credit_held_q[warp] <= '0;
+        end else if (warp_pop[warp] && !pop_flushed && pop_hold) begin
+          credit_held_q[warp] <= credit_held_q[warp] + 1'b1;
+        end else if (release_fire && release_grant[warp]) begin
+          credit_held_q[warp] <= credit_held_q[warp] - 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_credit_valid_q <= 1'b0;
       fetch_credit_warp_q  <= '0;
     end else begin
-      fetch_credit_valid_q <= pop_valid && !pop_flushed;
-      if (pop_valid) begin
+      fetch_credit_valid_q <= pop_credit || release_fire;
+      if (pop_credit) begin
         fetch_credit_warp_q <= sched_ibuf_pop_warp_s0;
+      end else if (release_fire) begin
+        fetch_credit_warp_q <= release_warp;
       end
     end
   end

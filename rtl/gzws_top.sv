@@ -140,6 +140,7 @@ module gzws_top
       .reconv_ibuf_ctrl       (reconv_ibuf_ctrl),
       .sched_ibuf_pop_valid_s0(sched_ibuf_pop_valid_s0),
       .sched_ibuf_pop_warp_s0 (sched_ibuf_pop_warp_s0),
+      .reconv_sched_ready     (reconv_sched_ready),
       .ibuf_head_valid        (ibuf_head_valid),
       .ibuf_head_instr        (ibuf_head_instr),
       .ibuf_csr_error         (ibuf_csr_error)

@@ -1,23 +1,29 @@
 module gzws_ibuf_checker
   import gzws_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         fetch_instr_valid,
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   fetch_instr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input fetch_instr_t                 fetch_instr,
+    input fetch_instr_t                                           fetch_instr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         fetch_ctrl_valid,
-    input fetch_ctrl_t                  fetch_ctrl,
-    input logic                         fetch_credit_valid,
-    input warp_t                        fetch_credit_warp,
-    input logic                         reconv_ibuf_ctrl_valid,
-    input fetch_ctrl_t                  reconv_ibuf_ctrl,
-    input logic                         sched_ibuf_pop_valid_s0,
-    input warp_t                        sched_ibuf_pop_warp_s0,
-    input errors_t                      ibuf_csr_error,
-    input logic         [NUM_WARPS-1:0] head_valid_q,
-    input logic         [NUM_WARPS-1:0] next_valid_q
+    input logic                                                   fetch_ctrl_valid,
+    input fetch_ctrl_t                                            fetch_ctrl,
+    input logic                                                   fetch_credit_valid,
+    input warp_t                                                  fetch_credit_warp,
+    input logic                                                   reconv_ibuf_ctrl_valid,
+    input fetch_ctrl_t                                            reconv_ibuf_ctrl,
+    input logic                                                   sched_ibuf_pop_valid_s0,
+    input warp_t                                                  sched_ibuf_pop_warp_s0,
+    input errors_t                                                ibuf_csr_error,
+    input logic         [NUM_WARPS-1:0]                           head_valid_q,
+    input logic         [NUM_WARPS-1:0]                           next_valid_q,
+    input logic         [NUM_WARPS-1:0]                           flow_in_buffer,
+    input logic         [NUM_WARPS-1:0]                           flow_out_q,
+    input logic         [NUM_WARPS-1:0][$clog2(IBUF_DEPTH+1)-1:0] credit_held_q,
+    input logic                                                   pop_credit,
+    input logic                                                   release_fire,
+    input warp_t                                                  release_warp
 );
 
   // Credits held by fetch, as seen at the port: reset by each presented command, spent by
@@ -39,7 +45,7 @@ module gzws_ibuf_checker
           held_next[warp] = held_next[warp] + 1;
         end
       end
-      over_committed[warp] = held_q[warp] + int'(head_valid_q[warp]) +
+      over_committed[warp] = held_q[warp] + int'(credit_held_q[warp]) + int'(head_valid_q[warp]) +
           int'(next_valid_q[warp]) +
           int'(fetch_credit_valid && fetch_credit_warp == warp_t'(warp)) > IBUF_DEPTH;
     end
@@ -71,11 +77,25 @@ module gzws_ibuf_checker
 
   // credits
   a_credit_after_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_credit_valid |-> $past(
-      sched_ibuf_pop_valid_s0
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_credit_valid |-> ($past(
+      pop_credit
   ) && $past(
       sched_ibuf_pop_warp_s0
-  ) == fetch_credit_warp);
+  ) == fetch_credit_warp) || ($past(
+      release_fire
+  ) && $past(
+      release_warp
+  ) == fetch_credit_warp));
+
+  a_release_after_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_fire |-> !flow_in_buffer[release_warp] && !flow_out_q[release_warp]);
+
+  c_credit_held :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_held_q != '0);
+
+  c_credit_released :
+  cover property (@(posedge clk) disable iff (!rst_n) release_fire);
 
   a_credit_not_with_command :
   assert property (@(posedge clk) disable iff (!rst_n)
