@@ -60,14 +60,14 @@ module gzws_write_slots
   logic [NUM_SLICES-1:0][NUM_BANKS-1:0] slot_urgent;
   logic [NUM_SLICES-1:0][NUM_BANKS-1:0] slot_fire;
 
-  logic [NUM_BANKS-1:0] bank_busy;
-  logic [NUM_BANKS-1:0] bank_urgent;
-  logic [NUM_BANKS-1:0] launch_hold;
+  logic [NUM_SLICES-1:0][NUM_BANKS-1:0] launch_hold;
   logic [LAUNCH_WAIT_W-1:0] launch_wait_q;
   logic launch_overdue;
   bank_t launch_bank;
   logic [BANK_ADDR_W-1:0] launch_address;
-  logic launch_take;
+  lanes_t launch_lanes_done_q;
+  lanes_t launch_lane_take;
+  logic launch_complete;
 
   // slot entries of each record, one per slice
   always_comb begin
@@ -128,7 +128,6 @@ module gzws_write_slots
 
   // urgent reads on the lanes of each slot head
   always_comb begin
-    bank_urgent = '0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         slot_urgent[slice][bank] = 1'b0;
@@ -140,19 +139,11 @@ module gzws_write_slots
         end
       end
     end
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      bank_urgent = bank_urgent | operand_writeback_bank_urgent[lane];
-    end
   end
 
-  always_comb begin
-    bank_busy = '0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      bank_busy = bank_busy | ~slot_empty[slice];
-    end
-  end
-
-  // launch write, on a bank without slot writes until it is overdue
+  // Launch write, lane by lane on a bank whose slots in that lane are empty until it is
+  // overdue. A whole-row write would wait in build C for all sixteen lanes to be free at
+  // once, which under steady writeback almost never happens before the wait limit.
   assign launch_bank = bank_of(
       launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index
   );
@@ -160,24 +151,42 @@ module gzws_write_slots
       launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index
   );
   assign launch_overdue = launch_wait_q == LAUNCH_OVERDUE;
-  assign launch_take = launch_writeback_valid && !bank_urgent[launch_bank] &&
-      (launch_overdue || !bank_busy[launch_bank]);
-  assign writeback_launch_ready = launch_take;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      launch_lane_take[lane] = launch_writeback_valid && !launch_lanes_done_q[lane] &&
+          !operand_writeback_bank_urgent[lane][launch_bank] &&
+          (launch_overdue || slot_empty[lane/SLICE_LANES][launch_bank]);
+    end
+  end
+
+  assign launch_complete = launch_writeback_valid && (launch_lanes_done_q | launch_lane_take) == '1;
+  assign writeback_launch_ready = launch_complete;
 
   always_comb begin
     launch_hold = '0;
     if (launch_writeback_valid && launch_overdue) begin
-      launch_hold[launch_bank] = 1'b1;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        launch_hold[slice][launch_bank] = launch_lane_take[slice*SLICE_LANES+:SLICE_LANES] != '0;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launch_wait_q <= '0;
-    end else if (!launch_writeback_valid || launch_take) begin
-      launch_wait_q <= '0;
-    end else if (!launch_overdue) begin
-      launch_wait_q <= launch_wait_q + 1'b1;
+      launch_lanes_done_q <= '0;
+    end else begin
+      if (!launch_writeback_valid || launch_complete) begin
+        launch_wait_q <= '0;
+      end else if (!launch_overdue) begin
+        launch_wait_q <= launch_wait_q + 1'b1;
+      end
+      if (launch_complete) begin
+        launch_lanes_done_q <= '0;
+      end else if (launch_writeback_valid) begin
+        launch_lanes_done_q <= launch_lanes_done_q | launch_lane_take;
+      end
     end
   end
 
@@ -186,7 +195,7 @@ module gzws_write_slots
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         slot_fire[slice][bank] = !slot_empty[slice][bank] && !slot_urgent[slice][bank] &&
-            !launch_hold[bank];
+            !launch_hold[slice][bank];
       end
     end
   end
@@ -205,7 +214,7 @@ module gzws_write_slots
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (launch_take && launch_bank == bank_t'(bank)) begin
+        if (launch_lane_take[lane] && launch_bank == bank_t'(bank)) begin
           writeback_operand_write_valid[lane][bank] = 1'b1;
           writeback_operand_write_address[lane][bank] = launch_address;
           writeback_operand_write_data[lane][bank] = launch_writeback_write.data[lane];

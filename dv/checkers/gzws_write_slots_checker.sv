@@ -21,16 +21,18 @@ module gzws_write_slots_checker
     input logic [NUM_LANES-1:0][NUM_BANKS-1:0] operand_writeback_bank_urgent,
     input logic [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_valid,
     input logic [NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] writeback_operand_write_address,
-    input data_t [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_data
+    input data_t [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_data,
+    input lanes_t launch_lanes_done_q,
+    input lanes_t launch_lane_take
 );
 
   int occupancy[NUM_SLICES][NUM_BANKS];
   int launch_wait;
   int launch_bank;
-  logic launch_bank_urgent;
-  logic launch_bank_busy;
-  logic launch_whole;
-  logic launch_alone;
+  lanes_t launch_lane_urgent;
+  lanes_t launch_lane_busy;
+  lanes_t launch_lane_written;
+  lanes_t launch_lane_alone;
   logic slots_within_depth;
   logic slot_push_room;
 
@@ -39,25 +41,16 @@ module gzws_write_slots_checker
   ));
 
   always_comb begin
-    launch_bank_urgent = 1'b0;
-    launch_bank_busy = 1'b0;
-    launch_whole = 1'b1;
-    launch_alone = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      launch_bank_urgent |= operand_writeback_bank_urgent[lane][launch_bank];
-      if (!writeback_operand_write_valid[lane][launch_bank] ||
-          writeback_operand_write_address[lane][launch_bank] != bank_address(
-              launch_writeback_write.warp,
-              launch_writeback_write.row,
-              launch_writeback_write.register_index
-          ) || writeback_operand_write_data[lane][launch_bank] !=
-              launch_writeback_write.data[lane]) begin
-        launch_whole = 1'b0;
-      end
-    end
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      launch_bank_busy |= occupancy[slice][launch_bank] != 0;
-      launch_alone &= !slot_fire[slice][launch_bank];
+      launch_lane_urgent[lane] = operand_writeback_bank_urgent[lane][launch_bank];
+      launch_lane_busy[lane] = occupancy[lane/SLICE_LANES][launch_bank] != 0;
+      launch_lane_alone[lane] = !slot_fire[lane/SLICE_LANES][launch_bank];
+      launch_lane_written[lane] = writeback_operand_write_valid[lane][launch_bank] &&
+          writeback_operand_write_address[lane][launch_bank] == bank_address(
+        launch_writeback_write.warp,
+        launch_writeback_write.row,
+        launch_writeback_write.register_index
+      ) && writeback_operand_write_data[lane][launch_bank] == launch_writeback_write.data[lane];
     end
   end
 
@@ -115,21 +108,32 @@ module gzws_write_slots_checker
       (launch_writeback_valid && launch_wait >= LAUNCH_WAIT_LIMIT))
   else $error("slot write held without an urgent read or an overdue launch write");
 
-  // launch writes
-  a_launch_whole :
+  // launch writes, each lane written once, alone on its bank
+  a_launch_lane_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writeback_launch_ready |-> launch_writeback_valid && launch_whole && launch_alone)
-  else $error("launch write partial or shared with a slot write");
+      (launch_lane_take & ~(launch_lane_written & launch_lane_alone)) == '0)
+  else $error("launch lane write wrong or shared with a slot write");
+
+  a_launch_lane_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (launch_lane_take & launch_lanes_done_q) == '0)
+  else $error("launch lane written twice");
+
+  a_launch_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_launch_ready |-> launch_writeback_valid &&
+      (launch_lanes_done_q | launch_lane_take) == '1)
+  else $error("launch write taken with lanes unwritten");
 
   a_launch_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writeback_launch_ready && launch_wait < LAUNCH_WAIT_LIMIT |-> !launch_bank_busy)
+      launch_wait < LAUNCH_WAIT_LIMIT |-> (launch_lane_take & launch_lane_busy) == '0)
   else $error("launch write ahead of slot writes before its wait limit");
 
   a_launch_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch_writeback_valid && launch_wait >= LAUNCH_WAIT_LIMIT && !launch_bank_urgent |->
-      writeback_launch_ready)
+      launch_writeback_valid && launch_wait >= LAUNCH_WAIT_LIMIT |->
+      (~launch_lanes_done_q & ~launch_lane_urgent & ~launch_lane_take) == '0)
   else $error("launch write held past LAUNCH_WAIT_LIMIT without an urgent read");
 
   // test plan cover points
@@ -138,7 +142,7 @@ module gzws_write_slots_checker
 
   c_launch_write_overdue :
   cover property (@(posedge clk) disable iff (!rst_n)
-      writeback_launch_ready && launch_wait >= LAUNCH_WAIT_LIMIT && launch_bank_busy);
+      launch_wait >= LAUNCH_WAIT_LIMIT && (launch_lane_take & launch_lane_busy) != '0);
 
 endmodule
 

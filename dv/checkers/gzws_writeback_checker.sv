@@ -103,8 +103,10 @@ module gzws_writeback_checker
 
   // model of the taken records: each lane must be written exactly once, at its own bank,
   // address and data, before its record retires, and records retire in the order taken
+  // a launch lane may be written before the cycle the beat is taken, and no unit record
+  // writes the registers of a warp that is being launched
   function automatic logic launch_lane(int lane, int bank);
-    return writeback_launch_ready && bank == int'(bank_of(
+    return launch_writeback_valid && bank == int'(bank_of(
         launch_writeback_write.warp,
         launch_writeback_write.row,
         launch_writeback_write.register_index
