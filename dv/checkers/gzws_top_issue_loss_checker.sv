@@ -30,20 +30,20 @@ module gzws_top_issue_loss_checker
     input logic                   sched_queue_blocked,
 
     // fetch
-    input logic                   fetch_instr_valid,
-    input logic                   ibuf_instr_accept,
-    input logic   [NUM_WARPS-1:0] ibuf_warp_flush,
-    input logic   [NUM_WARPS-1:0] ibuf_head_valid_q,
-    input logic   [NUM_WARPS-1:0] ibuf_next_valid_q,
+    input logic                 fetch_instr_valid,
+    input logic                 ibuf_instr_accept,
+    input logic [NUM_WARPS-1:0] ibuf_warp_flush,
+    input logic [NUM_WARPS-1:0] ibuf_head_valid_q,
+    input logic [NUM_WARPS-1:0] ibuf_next_valid_q,
 
     // former and collectors
-    input logic                                           former_operand_alloc_valid_c0,
-    input logic                                           operand_former_ready_c0,
-    input logic [NUM_COLLECTORS-1:0]                      arbiter_collector_alloc,
-    input logic [NUM_COLLECTORS-1:0]                      operand_dispatch_busy,
-    input logic [NUM_COLLECTORS-1:0]                      operand_dispatch_complete,
-    input logic [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]  operand_dispatch_older,
-    input logic [NUM_COLLECTORS-1:0]                      dispatch_operand_take,
+    input logic                                          former_operand_alloc_valid_c0,
+    input logic                                          operand_former_ready_c0,
+    input logic [NUM_COLLECTORS-1:0]                     arbiter_collector_alloc,
+    input logic [NUM_COLLECTORS-1:0]                     operand_dispatch_busy,
+    input logic [NUM_COLLECTORS-1:0]                     operand_dispatch_complete,
+    input logic [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] operand_dispatch_older,
+    input logic [NUM_COLLECTORS-1:0]                     dispatch_operand_take,
 
     // bank arbitration
     input logic [NUM_SLICES-1:0][NUM_BANKS-1:0][NUM_CANDIDATES-1:0] arbiter_request,
@@ -74,46 +74,46 @@ module gzws_top_issue_loss_checker
   localparam int PICK_TO_OFFER = 4;
   localparam int FEW_WARPS = 8;
 
-  cause_e                                                  warp_cause      [NUM_WARPS];
-  cause_e                                                  warp_cause_q    [NUM_WARPS];
-  cause_e                                                  pick_cause;
-  cause_e                                                  pick_cause_q    [PICK_TO_OFFER];
-  logic   [NUM_WARPS-1:0]                                  picked_q;
-  logic   [NUM_WARPS-1:0]                                  picked_qq;
-  logic   [NUM_WARPS-1:0]                                  pick_onehot;
+  cause_e                                      warp_cause             [     NUM_WARPS];
+  cause_e                                      warp_cause_q           [     NUM_WARPS];
+  cause_e                                      pick_cause;
+  cause_e                                      pick_cause_q           [ PICK_TO_OFFER];
+  logic   [     NUM_WARPS-1:0]                 picked_q;
+  logic   [     NUM_WARPS-1:0]                 picked_qq;
+  logic   [     NUM_WARPS-1:0]                 pick_onehot;
 
-  cause_e                                                  denial          [NUM_COLLECTORS];
-  cause_e                                                  denial_q        [NUM_COLLECTORS];
-  logic   [NUM_COLLECTORS-1:0][NUM_SLICES-1:0]             denied_slices;
-  logic   [NUM_COLLECTORS-1:0][NUM_SLICES-1:0]             denied_slices_q;
-  logic   [NUM_COLLECTORS-1:0]                             oldest_busy;
+  cause_e                                      denial                 [NUM_COLLECTORS];
+  cause_e                                      denial_q               [NUM_COLLECTORS];
+  logic   [NUM_COLLECTORS-1:0][NUM_SLICES-1:0] denied_slices;
+  logic   [NUM_COLLECTORS-1:0][NUM_SLICES-1:0] denied_slices_q;
+  logic   [NUM_COLLECTORS-1:0]                 oldest_busy;
 
-  logic                                                    offer;
-  logic                                                    written;
-  int                                                      live_warps;
-  logic                                                    started;
-  longint                                                  cycle;
-  longint                                                  first_write;
-  longint                                                  last_write;
-  longint                                                  writes;
-  longint                                                  lost             [NUM_CAUSES];
-  longint                                                  lost_at_cycle    [$];
-  cause_e                                                  cause_at_cycle   [$];
-  bit                                                      few_at_cycle     [$];
-  longint                                                  held             [NUM_CAUSES];
-  longint                                                  held_one_lane;
-  longint                                                  lane_kept        [NUM_SLICES];
-  longint                                                  offer_refused_one_lane;
-  longint                                                  idle_picks;
-  longint                                                  full_cycles;
-  longint                                                  picks;
-  longint                                                  fetch_presented;
-  longint                                                  fetch_accepted;
-  longint                                                  fetch_flushed;
-  longint                                                  full_writes;
-  longint                                                  first_full;
-  longint                                                  last_full;
-  longint                                                  idle_warps       [NUM_CAUSES];
+  logic                                        offer;
+  logic                                        written;
+  int                                          live_warps;
+  logic                                        started;
+  longint                                      cycle;
+  longint                                      first_write;
+  longint                                      last_write;
+  longint                                      writes;
+  longint                                      lost                   [    NUM_CAUSES];
+  longint                                      lost_at_cycle          [             $];
+  cause_e                                      cause_at_cycle         [             $];
+  bit                                          few_at_cycle           [             $];
+  longint                                      held                   [    NUM_CAUSES];
+  longint                                      held_one_lane;
+  longint                                      lane_kept              [    NUM_SLICES];
+  longint                                      offer_refused_one_lane;
+  longint                                      idle_picks;
+  longint                                      full_cycles;
+  longint                                      picks;
+  longint                                      fetch_presented;
+  longint                                      fetch_accepted;
+  longint                                      fetch_flushed;
+  longint                                      full_writes;
+  longint                                      first_full;
+  longint                                      last_full;
+  longint                                      idle_warps             [    NUM_CAUSES];
 
   function automatic string cause_name(cause_e cause);
     case (cause)
@@ -174,8 +174,8 @@ module gzws_top_issue_loss_checker
   // the cause of an idle pick is the warp nearest to a pick
   always_comb begin
     if (sched_ibuf_pop_valid_s0) begin
-      pick_cause = is_exec_unit(ibuf_head_instr[sched_ibuf_pop_warp_s0].unit) ?
-          CAUSE_REQUEST : CAUSE_CONTROL;
+      pick_cause = is_exec_unit(ibuf_head_instr[sched_ibuf_pop_warp_s0].unit) ? CAUSE_REQUEST :
+          CAUSE_CONTROL;
     end else if (sched_queue_blocked) begin
       pick_cause = CAUSE_QUEUE_FULL;
     end else begin
@@ -194,9 +194,9 @@ module gzws_top_issue_loss_checker
       logic any_write;
       logic any_urgent;
       logic any_read;
-      any_write  = 1'b0;
+      any_write = 1'b0;
       any_urgent = 1'b0;
-      any_read   = 1'b0;
+      any_read = 1'b0;
       denied_slices[collector] = '0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -233,7 +233,7 @@ module gzws_top_issue_loss_checker
     end
   end
 
-  assign offer = former_operand_alloc_valid_c0;
+  assign offer   = former_operand_alloc_valid_c0;
   assign written = former_operand_alloc_valid_c0 && operand_former_ready_c0;
   always_comb begin
     live_warps = 0;
@@ -335,8 +335,11 @@ module gzws_top_issue_loss_checker
         picks += longint'(sched_ibuf_pop_valid_s0);
         fetch_presented += longint'(fetch_instr_valid);
         fetch_accepted += longint'(ibuf_instr_accept);
-        fetch_flushed += $countones(ibuf_warp_flush & ibuf_head_valid_q) +
-            $countones(ibuf_warp_flush & ibuf_next_valid_q);
+        fetch_flushed += $countones(
+            ibuf_warp_flush & ibuf_head_valid_q
+        ) + $countones(
+            ibuf_warp_flush & ibuf_next_valid_q
+        );
       end
 
       // states of the live warps in a cycle without a pick
@@ -403,12 +406,18 @@ module gzws_top_issue_loss_checker
         for (int cause = int'(CAUSE_CREDITS); cause <= int'(CAUSE_NO_WARP); cause++) begin
           states = {
             states,
-            $sformatf(", %0s %0.2f", cause_key(cause_e'(cause)),
-                      real'(idle_warps[cause]) / real'(idle_picks))
+            $sformatf(
+                ", %0s %0.2f",
+                cause_key(
+                    cause_e'(cause)
+                ),
+                real'(idle_warps[cause]) / real'(idle_picks)
+            )
           };
         end
-        $display("issue loss: %0d cycles without a pick or a full queue, warps per cycle by state%0s",
-                 idle_picks, states);
+        $display(
+            "issue loss: %0d cycles without a pick or a full queue, warps per cycle by state%0s",
+            idle_picks, states);
       end
       held_total = 0;
       foreach (held[cause]) held_total += held[cause];
