@@ -285,6 +285,292 @@ cycles from the first to the last dispatch. It is printed as
 ``FIGURE issue_rate=X target=Y MET`` (or ``MISSED``, likewise ``slot_use``). A
 missed target is reported but does not fail the test.
 
+Issue-loss probe
+~~~~~~~~~~~~~~~~
+
+``gzws_top_issue_loss_checker`` is bound into ``gzws_top`` and, in a kernel
+that sets ``target_issue_rate``, charges every cycle without a sub-warp
+written into a collector to exactly one cause, over the window from the first
+to the last such write. A cycle in which the former offers nothing is charged
+to the scheduler four cycles earlier (pick, issue, former queue, working
+register, output register), when no unit instruction can have been picked. It
+goes to the first that applies of: a control instruction picked, the former
+queue full, and otherwise the state of the warp nearest to a pick, in the
+order unit credits, another warp's reservation, the two-cycle rule, the
+scoreboard, an empty instruction buffer, and a pending branch, pop, redirect
+or barrier. A warp whose conditions hold but whose registered eligibility has
+not yet caught up keeps its cause of the cycle before. A cycle in which the
+former offers a sub-warp that no collector takes is charged to a complete
+collector waiting for its dispatch queue, or else to the oldest collector, by
+the read that was refused in the cycle before: lost to a write, to an urgent
+read, or to an older read. The causes are printed as
+``FIGURE issue_loss_CAUSE=N`` and sum to the lost cycles. The probe also
+prints the rate over the cycles with at least eight live warps, the fetch-port
+count (instructions presented, taken into the buffer and flushed from it), the
+mean number of warps in each state in cycles without a pick, and the
+collector-cycles spent waiting by cause.
+
+The table gives the breakdown of the shipped RTL before the fetch-credit and
+launch-write changes described in :doc:`design` (sections `Fetch credits` and
+`Writeback`), from ``scripts/run_test.sh`` runs of the kernels at their listed
+seeds (28, 29 and 32). Build C4 is build C with ``GZWS_NUM_COLLECTORS`` = 4,
+built as ``make perf-groups`` builds its points (``SIM_DEFINES`` and
+``SIM_NAME``). Build C with full masks was not run on that RTL.
+
+.. list-table:: Lost cycles by cause, RTL before the changes
+   :header-rows: 1
+
+   * - Build, kernel
+     - Window
+     - Lost
+     - Two-cycle rule
+     - Scoreboard
+     - Buffer empty
+     - Branch or pop
+     - Other scheduler
+     - Collectors
+     - With fewer than 8 live warps
+   * - R, full
+     - 32592
+     - 16
+     - 0
+     - 15
+     - 0
+     - 0
+     - 0
+     - 1 (dispatch queue full)
+     - 15
+   * - R, one-row
+     - 24956
+     - 1452
+     - 830
+     - 297
+     - 108
+     - 40
+     - 26 (15 control, 11 credits)
+     - 151 (urgent read)
+     - 386
+   * - R, scattered
+     - 63772
+     - 92
+     - 0
+     - 79
+     - 4
+     - 8
+     - 1 (control)
+     - 0
+     - 92
+   * - C, one-row
+     - 24883
+     - 1379
+     - 912
+     - 325
+     - 89
+     - 14
+     - 39 (15 control, 24 credits)
+     - 0
+     - 281
+   * - C, scattered
+     - 17958
+     - 1750
+     - 1108
+     - 321
+     - 207
+     - 67
+     - 47 (31 control, 16 credits)
+     - 0
+     - 1201
+   * - C4, full
+     - 32603
+     - 27
+     - 0
+     - 25
+     - 0
+     - 0
+     - 0
+     - 2 (urgent read)
+     - 26
+   * - C4, one-row
+     - 25019
+     - 1515
+     - 932
+     - 310
+     - 111
+     - 21
+     - 19 (15 control, 4 credits)
+     - 122 (urgent read)
+     - 443
+   * - C4, scattered
+     - 17960
+     - 1752
+     - 926
+     - 316
+     - 176
+     - 52
+     - 30 (control)
+     - 252 (urgent read)
+     - 1169
+
+No cycle was charged to a full former queue, to a reservation or to an
+unexplained state. The two-cycle rule and the empty buffer are the symptoms of
+a warp pool starved of instructions: in the idle cycles of the one-row run on
+build R, 8.9 of the 16 warps on average had an empty buffer. The fetch port
+carries one instruction per cycle over all warps, and in that run it presented
+24620 instructions in 24956 cycles, of which 1044 were flushed, about two per
+loop iteration of each warp (the instructions fetched past the loop's taken
+branch). One-sub-warp instructions need every fetch slot, so the flushed
+fetches alone cap the rate near 0.96. On build C with scattered masks the
+launch of sixteen warps took 1800 cycles to reach eight live warps, because a
+register beat waited for its bank to be free in all sixteen lanes at once; over
+the cycles with eight or more live warps the rate was 0.958. Collectors cost
+cycles only at four collectors, and there the oldest collector was held by an
+urgent read of another collector.
+
+With credits held behind control flow and launch beats written lane by lane,
+the same probe gives the breakdown below, from the runs of ``make test`` at the
+listed seeds (full 28, one-row 29) and from ``scripts/run_test.sh`` runs at
+seed 32 for the scattered masks and for build C4.
+
+.. list-table:: Lost cycles by cause, current RTL
+   :header-rows: 1
+
+   * - Build, kernel
+     - Window
+     - Lost
+     - Two-cycle rule
+     - Scoreboard
+     - Buffer empty
+     - Branch or pop
+     - Other scheduler
+     - Collectors
+     - With fewer than 8 live warps
+     - Rate with 8 or more live warps
+   * - R, full
+     - 32595
+     - 19
+     - 0
+     - 15
+     - 2
+     - 0
+     - 0
+     - 2 (dispatch queue full)
+     - 18
+     - 1.000
+   * - R, one-row
+     - 24384
+     - 880
+     - 499
+     - 138
+     - 69
+     - 17
+     - 19 (15 control, 4 credits)
+     - 138 (urgent read)
+     - 322
+     - 0.976
+   * - C, full
+     - 32597
+     - 21
+     - 0
+     - 15
+     - 6
+     - 0
+     - 0
+     - 0
+     - 21
+     - 1.000
+   * - C, one-row
+     - 24310
+     - 806
+     - 570
+     - 169
+     - 35
+     - 10
+     - 22 (15 control, 7 credits)
+     - 0
+     - 219
+     - 0.975
+   * - C, scattered
+     - 17045
+     - 837
+     - 501
+     - 217
+     - 48
+     - 26
+     - 45 (30 control, 15 credits)
+     - 0
+     - 496
+     - 0.977
+   * - C4, scattered
+     - 17540
+     - 1332
+     - 489
+     - 259
+     - 150
+     - 69
+     - 25 (control)
+     - 340 (urgent read)
+     - 989
+     - 0.976
+
+Flushed fetches fell from 1044 to 554 in the one-row run of build R and from
+884 to 382 in the scattered run of build C. A flush remains when the branch
+reaches the buffer only after the entry before it has issued: the buffer then
+looks free of control flow, and the credit fetches past the branch. Eight warps
+are live after 965 cycles instead of 1800 on build C with scattered masks. The
+launch port now sets the pace of the ramp, because it takes one beat every
+other cycle (45 beats per warp). Most of the remaining loss on the scattered
+runs falls in the ramp and in the tail, where the first warps launched have
+finished. With eight or more live warps every run reaches 0.975 or more. At
+four collectors the oldest collector is still held by urgent reads in 2 % of
+the cycles, and the collect latency of the scattered runs is 4 at the median
+on build C and C4, against 3 before, because more sub-warps compete for the
+banks.
+
+The issue rate over seeds 32 to 41, with the collect latency of the same runs,
+is given below for the current RTL. Each run is one ``scripts/run_test.sh``
+call of the kernel on the build's binary, and every run passed. The full-mask
+kernels and build R with scattered masks were run on a few seeds only, for
+lack of time, and the rates they gave are listed.
+
+.. list-table:: Issue rate over seeds, current RTL
+   :header-rows: 1
+
+   * - Build, kernel
+     - Seeds
+     - Rate min, median, max
+     - Latency median, highest
+     - Latency 99th percentile, highest
+   * - R, one-row
+     - 32 to 41
+     - 0.960, 0.965, 0.979
+     - 3 (seeds 36 and 39), 2 on the others
+     - 5
+   * - C, one-row
+     - 32 to 41
+     - 0.956, 0.962, 0.966
+     - 3 (seeds 34 and 36), 2 on the others
+     - 5
+   * - C4, one-row
+     - 32 to 41
+     - 0.954, 0.959, 0.966
+     - 3 (seeds 34 and 39), 2 on the others
+     - 5
+   * - C, scattered
+     - 32 to 41
+     - 0.931, 0.944, 0.951
+     - 4
+     - 5
+   * - C4, scattered
+     - 32 to 41
+     - 0.920, 0.925, 0.936
+     - 4 (3 at seed 34)
+     - 5
+   * - R, scattered
+     - 32
+     - 0.998
+     - 1
+     - 3
+
 Tests
 -----
 
@@ -602,6 +888,16 @@ list of the points that were missed. Coverage is collected on build R only.
      - a launch register write goes ahead of slot writes after waiting
        ``LAUNCH_WAIT_LIMIT`` cycles (DR24)
      - not measured yet (``relaunch_traffic`` is written for it)
+   * - ``c_credit_held``
+     - ``gzws_ibuf_checker``
+     - a warp holds a fetch credit behind unresolved control flow
+     - ``perf_issue_row``, ``branchy``, ``relaunch_traffic`` (single runs, not
+       yet by ``make coverage``)
+   * - ``c_credit_released``
+     - ``gzws_ibuf_checker``
+     - a held credit is returned after the warp resumes without a command
+     - ``perf_issue_row``, ``branchy``, ``relaunch_traffic`` (single runs, not
+       yet by ``make coverage``)
    * - ``c_refill_on_last_return``
      - ``gzws_collector_checker``
      - a collector is taken and refilled in the cycle its last words return

@@ -40,6 +40,9 @@ warp handles divergence, thread exit and workgroup barriers.
   is forwarded from the banks to dispatch in the cycle it returns, so a
   sub-warp without conflicts is complete one cycle after it enters a
   collector, and a collector is refilled in the cycle it dispatches.
+- Fetch credits are held while a branch, jump, exit or barrier of the warp is
+  unresolved, so the one-instruction-per-cycle fetch port is not spent on
+  instructions that a redirect flushes.
 - Writes are held in slots per bank (per lane and bank in build C), records
   retire in the order they were taken on their port, and launch register
   writes are bounded by `LAUNCH_WAIT_LIMIT`.
@@ -116,19 +119,23 @@ with their reasons are in `dv/coverage/exclusions`.
 
 Figures from `make test` are printed by the kernel named, with its seed from
 the test lists, and checked against the target where the kernel sets one.
+The issue-rate, collect-latency and slot-use rows of the two shipped builds
+come from runs of those entries, one by one, on the current RTL, and not from
+one complete `make test`.
 
 | Figure | Target | Build R | Build C | Measured by |
 |---|---|---|---|---|
-| issue rate, dependency-free two-source ALU stream, full masks | 0.9 sub-warps per cycle | 0.999 | 1.000 | `make test` (`perf_issue_full`) |
-| issue rate, same stream, one-row masks | 0.9 | 0.942 | 0.945 | `make test` (`perf_issue_row`) |
-| issue rate, same stream, scattered masks (a quarter of the threads, one per lane in a random row) | 0.9 | 0.999 | 0.903 | `make test` (`perf_issue_scattered`) |
+| issue rate, dependency-free two-source ALU stream, full masks | 0.9 sub-warps per cycle | 0.999 | 0.999 | `make test` (`perf_issue_full`) |
+| issue rate, same stream, one-row masks | 0.9 | 0.964 | 0.967 | `make test` (`perf_issue_row`) |
+| issue rate, same stream, scattered masks (a quarter of the threads, one per lane in a random row) | 0.9 | 0.998 | 0.951 | `make test` (`perf_issue_scattered`) |
 | collect latency median, writing records on about half of the cycles | 2 cycles or less | 1 | 1 | `make test` (`perf_collect_latency`) |
 | collect latency 99th percentile, same stream | 6 cycles or less | 4 | 4 | `make test` (`perf_collect_latency`) |
 | collect latency 99th percentile at full load (full, one-row, scattered masks) | 6 cycles or less | 4, 5, 3 | 4, 5, 5 | `make test` (`perf_issue_*`) |
+| collect latency median at full load (full, one-row, scattered masks) | | 2, 2, 1 | 2, 2, 4 | `make test` (`perf_issue_*`) |
 | collect latency median and 99th percentile in the operand-path testbench, writes on half of the cycles | 2 and 6 | 2 and 4 | 2 and 4 | `make test` (`operand`, `operand_c`) |
 | sub-warp rate of the operand path alone | 0.9 | 0.994 | 1.000 | `make test` (`operand`, `operand_c`) |
 | issue rate with two banks per lane (bounded at 0.67 by three reads on two banks), full and one-row masks | | 0.656 and 0.619 | | `make sweep` (`two_banks`) |
-| issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 96.5 % | 96.1 % | `make test` (`perf_slot_use`) |
+| issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 97.2 % | 93.6 % | `make test` (`perf_slot_use`) |
 | issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 0.999 | `make perf-groups` |
 | the same, one-row masks | 0.9 | | 0.943, 0.934, 0.943, 0.945 | `make perf-groups` |
 | the same, scattered masks | 0.9 | | 0.904, 0.900 (below 0.9 before rounding), 0.905, 0.904 | `make perf-groups` |
@@ -138,11 +145,16 @@ the test lists, and checked against the target where the kernel sets one.
 | test-plan cover points hit | all | 26 of 26 | | `make coverage` |
 | mutants killed or resolved, of 37 rows | every row not gone | 31 killed, 2 proved equivalent by eqy (M026, M028), none waived, 4 gone (M022 to M025) | | `make mutants` |
 
-The scattered-mask rate of build C is the figure of the shipped four write
-slots per queue and sixteen retirement entries per port. Over seeds 32 to 41
-it is 0.896 to 0.906 (median 0.902), and seeds 33, 34 and 41 fall below 0.9;
-those three are test entries of `perf_issue_scattered_check` listed as known
-failures. The fetch-group figures (`make perf-groups`) were measured on the RTL
+Over seeds 32 to 41, run one by one with `scripts/run_test.sh`, the issue rate
+with scattered masks is 0.931 to 0.951 (median 0.944) on build C and 0.920 to
+0.936 (median 0.925) on build C with four collectors. With one-row masks it is
+0.960 to 0.979 (median 0.965) on build R, 0.956 to 0.966 (median 0.962) on
+build C and 0.954 to 0.966 (median 0.959) at four collectors. The per-seed
+table and the loss breakdown by cause are in `doc/verification.rst`. Before
+fetch credits were held behind unresolved control flow and launch beats were
+written lane by lane, the scattered figure of build C was 0.896 to 0.906, and
+seeds 33, 34 and 41 of `perf_issue_scattered_check` were known failures; they
+now give 0.939, 0.944 and 0.945. The fetch-group figures (`make perf-groups`) were measured on the RTL
 before the scheduler change of DR25, and were not repeated after it. A warp
 outside the active group waits `GROUP_WAIT_LIMIT` cycles before its group is
 pulled in, and longer while the groups ahead of it serve their own overdue
@@ -252,10 +264,17 @@ pass, and the layout below has not.
   found, growing with the depth searched. On the current RTL a search for a
   50-cycle wait ran out of time at step 61, so it is not shown whether the wait
   is bounded by some larger figure, nor that it is bounded at all.
-- The scattered-mask issue rate of build C misses 0.9 at seeds 33, 34 and 41
-  of ten (0.896 to 0.906 over seeds 32 to 41, `perf_issue_scattered_check`,
-  listed as known failures). Before the scheduler change of DR25 the same ten
-  seeds gave 0.895 to 0.915.
+- The collect-latency median of the issue-rate runs, at full writeback
+  load, is 4 on the scattered-mask seeds of build C and of build C with four
+  collectors (3 at one seed, and 3 on seed 32 before the changes above), and 3
+  on two of ten one-row seeds of each build. The specification sets the median of 2 at half load, where
+  `perf_collect_latency` gives 1. A read wait bound of 1 instead of 3
+  (`READ_WAIT_MAX`) gave a median of 2 on the scattered run of build C (seed
+  32), but the rate fell from 0.951 to 0.917, because urgent reads held back the
+  launch writes and the writes that return credits, so it was not taken.
+- Issue-slot use on build C (`perf_slot_use-c`) is 93.6 %, against 96.1 %
+  before the fetch-credit and launch-write changes. It is above the 70 %
+  target, and the cause of the drop has not been looked into.
 - `make sweep` has not finished on one commit. Its 8 points and 12 builds all
   passed before the scheduler change of DR25 (9 builds, 105 runs). After it,
   `min` (both variants), `two_banks`, `eight_rows` and `wide_lanes` have run
