@@ -268,10 +268,11 @@ pass, and the layout below has not.
   load, is 4 on the scattered-mask seeds of build C and of build C with four
   collectors (3 at one seed, and 3 on seed 32 before the changes above), and 3
   on two of ten one-row seeds of each build. The specification sets the median of 2 at half load, where
-  `perf_collect_latency` gives 1. A read wait bound of 1 instead of 3
-  (`READ_WAIT_MAX`) gave a median of 2 on the scattered run of build C (seed
-  32), but the rate fell from 0.951 to 0.917, because urgent reads held back the
-  launch writes and the writes that return credits, so it was not taken.
+  `perf_collect_latency` gives 1. A read wait bound (`READ_WAIT_MAX`) of 2
+  instead of 3 gave a median of 3 on the scattered run of build C at seed 32,
+  and a bound of 1 a median of 2, but the rate fell from 0.951 to 0.938 and
+  0.917, because urgent reads held back the launch writes and the writes that
+  return credits, so neither was taken.
 - Issue-slot use on build C (`perf_slot_use-c`) is 93.6 %, against 96.1 %
   before the fetch-credit and launch-write changes. It is above the 70 %
   target, and the cause of the drop has not been looked into.
