@@ -311,8 +311,8 @@ mean number of warps in each state in cycles without a pick, and the
 collector-cycles spent waiting by cause.
 
 The table gives the breakdown of the shipped RTL before the fetch-credit and
-launch-write changes described in :doc:`design` (sections `Fetch credits` and
-`Writeback`), from ``scripts/run_test.sh`` runs of the kernels at their listed
+launch-write changes described in :doc:`design` (its sections on fetch credits
+and writeback), from ``scripts/run_test.sh`` runs of the kernels at their listed
 seeds (28, 29 and 32). Build C4 is build C with ``GZWS_NUM_COLLECTORS`` = 4,
 built as ``make perf-groups`` builds its points (``SIM_DEFINES`` and
 ``SIM_NAME``). Build C with full masks was not run on that RTL.
