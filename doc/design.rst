@@ -94,7 +94,8 @@ flag is ignored in the cycle after the pop. Held credits are returned once the
 warp is ready again, in cycles in which no pop returns a credit, chosen
 round-robin among warps. A command for the warp (REDIRECT, STOP or START)
 clears the count, because it gives the fetch model two new credits. A held
-credit therefore delays only the fall-through of a branch that is not taken.
+credit therefore delays only the instructions after control flow that goes on
+without a command, such as a branch that is not taken or a barrier.
 
 Units
 -----
