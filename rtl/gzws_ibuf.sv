@@ -78,6 +78,9 @@ module gzws_ibuf
   held_t       [NUM_WARPS-1:0] credit_held_q;
   logic                        pop_hold;
   logic                        pop_credit;
+  logic                        pop_deferred;
+  logic        [NUM_WARPS-1:0] held_add;
+  logic        [NUM_WARPS-1:0] held_return;
   logic        [NUM_WARPS-1:0] release_request;
   logic        [NUM_WARPS-1:0] release_grant;
   logic                        release_any;
@@ -85,7 +88,8 @@ module gzws_ibuf
   logic                        release_fire;
 
   function automatic logic is_flow(unit_e unit, logic [OPCODE_W-1:0] opcode, logic branch);
-    return (unit == UNIT_ALU && branch) || (unit == UNIT_CTRL && opcode != CTRL_NOP);
+    return (unit == UNIT_ALU && branch) ||
+        (unit == UNIT_CTRL && opcode != CTRL_NOP && opcode != CTRL_BAR);
   endfunction
 
   // A pop is honored only on a valid head, so a stray pick never returns a credit that
@@ -196,10 +200,11 @@ module gzws_ibuf
     end
   end
 
-  // A credit is held while a branch, jump, exit or barrier of its warp is in the buffer or
-  // not yet resolved, because fetch would spend it on an instruction past the control flow,
-  // which a redirect then flushes. A command for the warp restores every credit, so the held
-  // ones are dropped with the flush, and the others go out when the warp runs again.
+  // A credit is held while a branch, jump or exit of its warp is in the buffer or not yet
+  // resolved, because fetch would spend it on an instruction past the control flow, which a
+  // redirect then flushes. A command for the warp restores every credit, so the held ones are
+  // dropped with the flush, and the others go out when the warp runs again. A barrier holds
+  // nothing, since its release sends no command.
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
       head_flow[warp] = head_valid_q[warp] &&
@@ -248,7 +253,13 @@ module gzws_ibuf
       .grant_index(release_warp)
   );
 
-  assign release_fire = release_any && !pop_credit;
+  // Held credits take the port ahead of a pop, whose credit then joins its own warp's held
+  // count. Otherwise steady pops would keep a ready warp with both credits held waiting for
+  // a free cycle that never comes, with an empty buffer the scheduler cannot see.
+  assign release_fire = release_any;
+  assign pop_deferred = pop_credit && release_any;
+  assign held_add = warp_pop & {NUM_WARPS{!pop_flushed && (pop_hold || pop_deferred)}};
+  assign held_return = release_grant & {NUM_WARPS{release_fire}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,10 +268,9 @@ module gzws_ibuf
       for (int warp = 0; warp < NUM_WARPS; warp++) begin
         if (warp_flush[warp]) begin
           credit_held_q[warp] <= '0;
-        end else if (warp_pop[warp] && !pop_flushed && pop_hold) begin
-          credit_held_q[warp] <= credit_held_q[warp] + 1'b1;
-        end else if (release_fire && release_grant[warp]) begin
-          credit_held_q[warp] <= credit_held_q[warp] - 1'b1;
+        end else if (held_add[warp] != held_return[warp]) begin
+          credit_held_q[warp] <= held_add[warp] ? credit_held_q[warp] + 1'b1 :
+              credit_held_q[warp] - 1'b1;
         end
       end
     end
@@ -272,10 +282,10 @@ module gzws_ibuf
       fetch_credit_warp_q  <= '0;
     end else begin
       fetch_credit_valid_q <= pop_credit || release_fire;
-      if (pop_credit) begin
-        fetch_credit_warp_q <= sched_ibuf_pop_warp_s0;
-      end else if (release_fire) begin
+      if (release_fire) begin
         fetch_credit_warp_q <= release_warp;
+      end else if (pop_credit) begin
+        fetch_credit_warp_q <= sched_ibuf_pop_warp_s0;
       end
     end
   end

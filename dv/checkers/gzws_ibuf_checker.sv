@@ -21,6 +21,8 @@ module gzws_ibuf_checker
     input logic         [NUM_WARPS-1:0]                           flow_in_buffer,
     input logic         [NUM_WARPS-1:0]                           flow_out_q,
     input logic         [NUM_WARPS-1:0][$clog2(IBUF_DEPTH+1)-1:0] credit_held_q,
+    input logic         [NUM_WARPS-1:0]                           release_request,
+    input logic         [NUM_WARPS-1:0]                           release_grant,
     input logic                                                   pop_credit,
     input logic                                                   release_fire,
     input warp_t                                                  release_warp
@@ -61,6 +63,25 @@ module gzws_ibuf_checker
     end
   end
 
+  // cycles a warp has asked to return a held credit without a grant
+  int release_wait_q[NUM_WARPS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        release_wait_q[warp] <= 0;
+      end
+    end else begin
+      for (int warp = 0; warp < NUM_WARPS; warp++) begin
+        if (!release_request[warp] || (release_fire && release_grant[warp])) begin
+          release_wait_q[warp] <= 0;
+        end else begin
+          release_wait_q[warp] <= release_wait_q[warp] + 1;
+        end
+      end
+    end
+  end
+
   // entries
   a_entries_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) (next_valid_q & ~head_valid_q) == '0);
@@ -86,6 +107,18 @@ module gzws_ibuf_checker
   ) && $past(
       release_warp
   ) == fetch_credit_warp));
+
+  // one grant per cycle in round-robin order, so two held credits are back within
+  // 2 x NUM_WARPS cycles of the warp becoming ready
+  generate
+    for (genvar warp = 0; warp < NUM_WARPS; warp++) begin : g_release_wait
+      a_release_within_turn :
+      assert property (@(posedge clk) disable iff (!rst_n) release_wait_q[warp] < NUM_WARPS);
+    end
+  endgenerate
+
+  a_release_every_owed_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) release_request != '0 |-> release_fire);
 
   a_release_after_flow :
   assert property (@(posedge clk) disable iff (!rst_n)
