@@ -81,21 +81,45 @@ Fetch credits
 
 Each warp has two buffer entries and the fetch model two credits for them. A
 credit normally goes back in the cycle after its entry is popped. While a
-branch, JMP, EXIT or BAR of the warp is in the buffer, or has been popped and
-the warp has not yet been ready to issue again, the credit of a popped entry is
-held in a per-warp count instead. An instruction fetched with it would lie past
-the control flow, and a taken branch would flush it, so the fetch slot it used
-would be lost. The fetch port carries one instruction per cycle over all warps,
-so one-sub-warp instructions need every slot: on a loop of 30 instructions two
-flushed fetches per iteration cap the issue rate near 30/32.
+branch, JMP or EXIT of the warp is in the buffer, or has been popped and not
+yet resolved, the credit of a popped entry is held in a per-warp count instead.
+An instruction fetched with it would lie past the control flow, and a taken
+branch would flush it, so the fetch slot it used would be lost. The fetch port
+carries one instruction per cycle over all warps, so one-sub-warp instructions
+need every slot. A BAR holds nothing, because the barrier release sends no
+command and nothing fetched past the BAR is flushed.
 
-The reconvergence unit sees a popped instruction one cycle later, so its ready
-flag is ignored in the cycle after the pop. Held credits are returned once the
-warp is ready again, in cycles in which no pop returns a credit, chosen
-round-robin among warps. A command for the warp (REDIRECT, STOP or START)
-clears the count, because it gives the fetch model two new credits. A held
-credit therefore delays only the instructions after control flow that goes on
-without a command, such as a branch that is not taken or a barrier.
+A popped branch, JMP or EXIT counts as unresolved from the cycle after its pop
+until the reconvergence unit's ready flag for the warp is seen high, and the
+flag is ignored in the cycle after the pop, because the reconvergence unit sees
+the instruction only then. The ready flag is high while the warp runs with its
+branch resolved, no pop, fetch command or barrier pending and a non-empty
+active mask. It does not depend on the buffer. Scheduler eligibility, which also
+needs a valid head, would never rise for a warp whose credits are all held.
+
+Held credits of a warp are returned only while the hold condition is false,
+that is when no branch, JMP or EXIT of the warp is in the buffer or unresolved.
+They take the credit port ahead of the pop of that cycle, one credit per cycle,
+chosen round-robin among warps. The credit of the pop is then added to its own
+warp's count and goes back through the same round-robin. The port therefore
+presents a credit in every cycle that owes one, and a warp whose hold condition
+stays false gets a held credit back within NUM_WARPS cycles, so both of its
+credits are back within 2 x NUM_WARPS cycles. A command for the warp (REDIRECT,
+STOP or START) clears the count, because it gives the fetch model two new
+credits. The count is cleared in the cycle the command is requested, one cycle
+before it is presented, and no held credit is returned in that cycle. The ready
+flag rises no earlier than the cycle the command is presented, when the count
+is already zero, so no held credit of the old stream is presented after the
+command and the credits of a warp never exceed two. A held credit
+therefore delays only the instructions after control flow that goes on without
+a command, such as a branch that is not taken.
+
+Only control flow already in the buffer is seen. A branch still in flight from
+the fetch model, or arriving in the cycle of a pop, does not hold that pop's
+credit, so the fetch model can spend it past the branch. Because the branch
+and the instruction after it fill both entries, at most one fetch is flushed
+per taken branch or JMP. On a loop of 30 one-sub-warp instructions that caps
+the issue rate at 30/31 (0.968), against 30/32 with no held credits.
 
 Units
 -----

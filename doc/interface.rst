@@ -475,15 +475,17 @@ presented in the cycle of its command are dropped. The fetch model presents
 only new-stream instructions of the warp from the cycle after the command. A
 credit is returned each time an instruction leaves the buffer by issue, except
 while a control-flow instruction of the warp (an ALU instruction with the
-branch flag, or a JMP, EXIT or BAR) is in its buffer or has issued and the warp
-has not yet become ready to issue again. The block then holds the credit,
-because an instruction fetched with it would lie past the control flow and be
-flushed by a redirect. Held credits are returned when the warp becomes ready
-again without a command, at most one credit per cycle over all warps, and a
-command for the warp drops them, since it gives the fetch model two new
-credits. The credits returned after a command therefore always belong to the
-new stream. An
-instruction of a stopped warp is dropped without error. An instruction for a
+branch flag, or a JMP or EXIT) is in its buffer or has issued and is not yet
+resolved. The block then holds the credit, because an instruction fetched with
+it would lie past the control flow and be flushed by a redirect. A BAR holds no
+credit. Held credits are returned when the warp's control flow has resolved
+without a command, at most one credit per cycle over all warps, ahead of the
+credit of that cycle's issue, which is then held in turn. Every held credit of
+a warp goes back within 2 x ``NUM_WARPS`` cycles of its hold condition becoming
+false, as long as it stays false. A command for the warp drops its held
+credits, since it gives the fetch model two new credits. The credits returned
+after a command therefore always belong to the new stream. An instruction of a
+stopped warp is dropped without error. An instruction for a
 warp that has not been started since reset, or for a running warp without a
 credit, is dropped and sets a protocol-error bit (see `Errors and traps`_).
 
@@ -707,6 +709,9 @@ Where requests meet
      - the credit is not presented; the command gives two new credits
    * - command and credits held behind control flow
      - the held credits are dropped; the command gives two new credits
+   * - held credit and the credit of an issue in one cycle
+     - the held credit is presented, and the issue's credit is held for its
+       own warp
    * - two warps eligible in one cycle
      - round-robin
    * - two complete sub-warps for one unit

@@ -526,6 +526,13 @@ the cycles, and the collect latency of the scattered runs is 4 at the median
 on build C and C4, against 3 before, because more sub-warps compete for the
 banks.
 
+Returning held credits ahead of issue credits, so that a warp whose credits
+are all held cannot wait without bound, moved ``perf_issue_row`` from 0.964 to
+0.965 on build R and from 0.967 to 0.966 on build C, and
+``perf_issue_scattered_check`` on build C from 0.939, 0.944 and 0.945 to 0.952,
+0.956 and 0.942 at seeds 33, 34 and 41. The breakdowns above and the seed table
+below were measured before that change.
+
 The issue rate over seeds 32 to 41, with the collect latency of the same runs,
 is given below for the current RTL. Each run is one ``scripts/run_test.sh``
 call of the kernel on the build's binary, and every run passed. The full-mask
@@ -696,6 +703,13 @@ Kernels
      - nesting to exactly ``STACK_DEPTH`` entries, and one push past it
    * - ``loop_divergent_exit``
      - threads leaving a loop in different iterations (DR3)
+   * - ``held_credit_return``
+     - one warp leaves both fetch credits held behind each of 160 uniform
+       not-taken branches while fifteen one-row warps issue in nearly every
+       cycle; ``gzws_ibuf_checker`` requires each held credit of a warp whose
+       control flow has resolved to be granted within ``NUM_WARPS`` cycles
+       (``a_release_within_turn``) and a credit to be presented in every cycle
+       that owes one
    * - ``base_reconverge``
      - reconvergence to the base entry, then a PC equal to the old rpc (DR15)
    * - ``exit_in_flight``, ``relaunch``

@@ -40,9 +40,10 @@ warp handles divergence, thread exit and workgroup barriers.
   is forwarded from the banks to dispatch in the cycle it returns, so a
   sub-warp without conflicts is complete one cycle after it enters a
   collector, and a collector is refilled in the cycle it dispatches.
-- Fetch credits are held while a branch, jump, exit or barrier of the warp is
+- Fetch credits are held while a branch, jump or exit of the warp is
   unresolved, so the one-instruction-per-cycle fetch port is not spent on
-  instructions that a redirect flushes.
+  instructions that a redirect flushes. Held credits go back ahead of issue
+  credits, round-robin, within 2 x `NUM_WARPS` cycles of the warp resolving.
 - Writes are held in slots per bank (per lane and bank in build C), records
   retire in the order they were taken on their port, and launch register
   writes are bounded by `LAUNCH_WAIT_LIMIT`.
@@ -126,8 +127,8 @@ one complete `make test`.
 | Figure | Target | Build R | Build C | Measured by |
 |---|---|---|---|---|
 | issue rate, dependency-free two-source ALU stream, full masks | 0.9 sub-warps per cycle | 0.999 | 0.999 | `make test` (`perf_issue_full`) |
-| issue rate, same stream, one-row masks | 0.9 | 0.964 | 0.967 | `make test` (`perf_issue_row`) |
-| issue rate, same stream, scattered masks (a quarter of the threads, one per lane in a random row) | 0.9 | 0.998 | 0.951 | `make test` (`perf_issue_scattered`) |
+| issue rate, same stream, one-row masks | 0.9 | 0.965 | 0.966 | `make test` (`perf_issue_row`) |
+| issue rate, same stream, scattered masks (a quarter of the threads, one per lane in a random row) | 0.9 | 0.999 | 0.948 | `make test` (`perf_issue_scattered`) |
 | collect latency median, writing records on about half of the cycles | 2 cycles or less | 1 | 1 | `make test` (`perf_collect_latency`) |
 | collect latency 99th percentile, same stream | 6 cycles or less | 4 | 4 | `make test` (`perf_collect_latency`) |
 | collect latency 99th percentile at full load (full, one-row, scattered masks) | 6 cycles or less | 4, 5, 3 | 4, 5, 5 | `make test` (`perf_issue_*`) |
@@ -135,7 +136,7 @@ one complete `make test`.
 | collect latency median and 99th percentile in the operand-path testbench, writes on half of the cycles | 2 and 6 | 2 and 4 | 2 and 4 | `make test` (`operand`, `operand_c`) |
 | sub-warp rate of the operand path alone | 0.9 | 0.994 | 1.000 | `make test` (`operand`, `operand_c`) |
 | issue rate with two banks per lane (bounded at 0.67 by three reads on two banks), full and one-row masks | | 0.656 and 0.619 | | `make sweep` (`two_banks`) |
-| issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 97.2 % | 93.6 % | `make test` (`perf_slot_use`) |
+| issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 97.2 % | 93.8 % | `make test` (`perf_slot_use`) |
 | issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 0.999 | `make perf-groups` |
 | the same, one-row masks | 0.9 | | 0.943, 0.934, 0.943, 0.945 | `make perf-groups` |
 | the same, scattered masks | 0.9 | | 0.904, 0.900 (below 0.9 before rounding), 0.905, 0.904 | `make perf-groups` |
@@ -145,7 +146,8 @@ one complete `make test`.
 | test-plan cover points hit | all | 26 of 26 | | `make coverage` |
 | mutants killed or resolved, of 37 rows | every row not gone | 31 killed, 2 proved equivalent by eqy (M026, M028), none waived, 4 gone (M022 to M025) | | `make mutants` |
 
-Over seeds 32 to 41, run one by one with `scripts/run_test.sh`, the issue rate
+The seed ranges below were measured before held credits were returned ahead of
+issue credits. Over seeds 32 to 41, run one by one with `scripts/run_test.sh`, the issue rate
 with scattered masks is 0.931 to 0.951 (median 0.944) on build C and 0.920 to
 0.936 (median 0.925) on build C with four collectors. With one-row masks it is
 0.960 to 0.979 (median 0.965) on build R, 0.956 to 0.966 (median 0.962) on
@@ -154,7 +156,8 @@ table and the loss breakdown by cause are in `doc/verification.rst`. Before
 fetch credits were held behind unresolved control flow and launch beats were
 written lane by lane, the scattered figure of build C was 0.896 to 0.906, and
 seeds 33, 34 and 41 of `perf_issue_scattered_check` were known failures; they
-now give 0.939, 0.944 and 0.945. The fetch-group figures (`make perf-groups`) were measured on the RTL
+gave 0.939, 0.944 and 0.945 with held credits returned only in cycles without an
+issue credit, and give 0.952, 0.956 and 0.942 now. The fetch-group figures (`make perf-groups`) were measured on the RTL
 before the scheduler change of DR25, and were not repeated after it. A warp
 outside the active group waits `GROUP_WAIT_LIMIT` cycles before its group is
 pulled in, and longer while the groups ahead of it serve their own overdue
