@@ -61,6 +61,51 @@ queue space) change with every pick, so the scheduler holds these counters
 itself and checks and charges them in the pick cycle. The pick rules are given
 under `Scheduler`_.
 
+Fetch credits
+-------------
+
+Each warp has two buffer entries and the fetch model two credits for them. A
+credit normally goes back in the cycle after its entry is popped. While a
+branch, JMP or EXIT of the warp is in the buffer, or has been popped and not
+yet resolved, the credit of a popped entry is held in a per-warp count instead.
+An instruction fetched with it would lie past the control flow, and a taken
+branch would flush it, so the fetch slot it used would be lost. The fetch port
+carries one instruction per cycle over all warps, so one-sub-warp instructions
+need every slot. A BAR holds nothing, because the barrier release sends no
+command and nothing fetched past the BAR is flushed.
+
+A popped branch, JMP or EXIT counts as unresolved from the cycle after its pop
+until the reconvergence unit's ready flag for the warp is seen high, and the
+flag is ignored in the cycle after the pop, because the reconvergence unit sees
+the instruction only then. The ready flag is high while the warp runs with its
+branch resolved, no pop, fetch command or barrier pending and a non-empty
+active mask. It does not depend on the buffer. Scheduler eligibility, which also
+needs a valid head, would never rise for a warp whose credits are all held.
+
+Held credits of a warp are returned only while the hold condition is false,
+that is when no branch, JMP or EXIT of the warp is in the buffer or unresolved.
+They take the credit port ahead of the pop of that cycle, one credit per cycle,
+chosen round-robin among warps. The credit of the pop is then added to its own
+warp's count and goes back through the same round-robin. The port therefore
+presents a credit in every cycle that owes one, and a warp whose hold condition
+stays false gets a held credit back within NUM_WARPS cycles, so both of its
+credits are back within 2 x NUM_WARPS cycles. A command for the warp (REDIRECT,
+STOP or START) clears the count, because it gives the fetch model two new
+credits. The count is cleared in the cycle the command is requested, one cycle
+before it is presented, and no held credit is returned in that cycle. The ready
+flag rises no earlier than the cycle the command is presented, when the count
+is already zero, so no held credit of the old stream is presented after the
+command and the credits of a warp never exceed two. A held credit
+therefore delays only the instructions after control flow that goes on without
+a command, such as a branch that is not taken.
+
+Only control flow already in the buffer is seen. A branch still in flight from
+the fetch model, or arriving in the cycle of a pop, does not hold that pop's
+credit, so the fetch model can spend it past the branch. Because the branch
+and the instruction after it fill both entries, at most one fetch is flushed
+per taken branch or JMP. On a loop of 30 one-sub-warp instructions that caps
+the issue rate at 30/31 (0.968), against 30/32 with no held credits.
+
 Units
 -----
 
@@ -393,15 +438,18 @@ for a warp that owes none is taken from its skid, dropped and reported as
 after the last record is taken it stays nonzero until that record's writes are
 done, and a repeated copy would pass.
 
-A launch register beat writes one register of one row in every lane, so it
-needs the same bank in all lanes in one cycle. It bypasses the slots and is
-written in a cycle in which no lane has an urgent read on its bank and no slot
-queue of that bank holds an entry. Once it has waited ``LAUNCH_WAIT_LIMIT``
-cycles it is overdue. The slot writes of its bank are then held in every lane
-and the launch write goes in the first cycle without an urgent read on that
-bank. The writes are held in every lane, not only in the lanes with an urgent
-read, because writes in the other lanes would push their reads back until
-those became urgent in turn.
+A launch register beat writes one register of one row in every lane, all on
+one bank. It bypasses the slots and is written lane by lane: a lane takes the
+bank in a cycle in which it has no urgent read on it and its slot queue of that
+bank is empty (in variant R the one queue of the bank, in variant C the lane's
+own queue), and the beat is taken in the cycle its last lane is written. Once
+the beat has waited ``LAUNCH_WAIT_LIMIT`` cycles it is overdue. Every remaining
+lane without an urgent read is then written at once, and the slot writes of
+the bank are held in the slot queues of those lanes for that cycle. A write of
+the whole row in one cycle would wait in variant C for all sixteen lanes to have
+an empty queue on the bank at the same time, which under steady writeback
+happens in about one cycle in a hundred, so nearly every beat waited out the
+limit and the launch of sixteen warps stretched over thousands of cycles.
 
 Collectors and dispatch
 -----------------------
@@ -455,6 +503,10 @@ Budgets
      - 2.5 ns at the slow corner, about two 32-bit adds of logic per stage
    * - issue
      - one instruction per cycle, one sub-warp per cycle from the former
+   * - fetch
+     - one instruction per cycle over all warps, so one-sub-warp instructions
+       need every fetch slot, and no credit may be spent past unresolved
+       control flow
    * - collector occupancy
      - one cycle without conflicts, with forwarded read data and same-cycle
        refill, plus one per lost arbitration
