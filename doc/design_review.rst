@@ -4,8 +4,10 @@ Design review
 The plan was reviewed twice before design by reviewers who had only the
 requirements and the plan, and once more when the operand path was changed to
 forward read data and to hold writes in slots per bank (DR20 to DR24). A fault
-of the plan found later by a proof is kept in the same table (DR25). The
-table keeps every fault they could show, with the fix taken and the test or
+of the plan found later by a proof is kept in the same table (DR25). Two later
+changes were reviewed the same way, each by one reviewer: the scheduler's
+two-level pick (DR26 to DR31) and the held fetch credits with lane-by-lane
+launch writes (DR32 to DR36). The tables keep every fault they could show, with the fix taken and the test or
 run that covers it. Test names are kernels in
 ``dv/tests/cases`` (run by ``make test``), testbench tests in
 ``dv/tests/tests.list``, unit testbenches in ``dv/units`` and checker
@@ -331,3 +333,73 @@ DR25.
        group rule.
      - ``sched_trap_drain`` on build C (group moves off a group whose other
        member is stopped)
+
+Review of the fetch-credit change
+---------------------------------
+
+The issue-loss probe showed that the single fetch port lost about two fetches
+per loop iteration to instructions fetched past a taken branch, which capped
+one-row issue near 0.94, and that launch beats on build C waited for all
+lanes to have an empty write queue on their bank at once. The plan was changed
+to hold the fetch credit of a popped entry while control flow of its warp is
+unresolved, and to write launch beats lane by lane. One reviewer with the
+requirements and the changed design found the faults below in the held-credit
+rule and none in the launch rule. The fixes were made before the change was
+merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR32
+     - Held credits went back only in cycles in which no pop returned a
+       credit. With one-row warps popping in every cycle, a warp whose two
+       credits were held after a uniform not-taken branch never got a free
+       cycle, its buffer stayed empty and it was never picked.
+     - serious
+     - A held credit whose release is allowed takes the credit port ahead of
+       a pop's credit, round-robin among such warps, and that pop's credit
+       joins its own warp's held count. Both credits of a warp are back within
+       2 x ``NUM_WARPS`` cycles of its release being allowed.
+     - ``held_credit_return`` on both builds; assertions
+       ``a_release_within_turn`` and ``a_release_every_owed_cycle``
+   * - DR33
+     - The plan said held credits go back once the warp is ready again, so a
+       credit could go back with a JMP still in the buffer and fetch an
+       instruction that the JMP then flushes.
+     - minor
+     - A held credit goes back only while the hold condition is false: no
+       branch, JMP or EXIT in the buffer and nothing popped and unresolved.
+       The RTL already did so, and both documents now say it.
+     - assertion ``a_release_after_flow``; ``branch_conditions``,
+       ``if_else``, ``uniform_in_divergent``, ``loop_divergent_exit``
+   * - DR34
+     - A branch still in flight, or written in the cycle of a pop, is not
+       seen, so the pop's credit goes out and one fetch per taken branch is
+       still flushed.
+     - minor
+     - Not fixed. The budget is restated as control flow already in the
+       buffer, which caps a 30-instruction loop at 30/31 rather than 30/32
+       without held credits.
+     - none (reasoning only; no test counts flushes per branch)
+   * - DR35
+     - Holding credits at BAR costs time and saves nothing, because a barrier
+       release sends no command and nothing fetched past BAR is flushed.
+     - minor
+     - BAR and NOP hold no credit.
+     - ``barrier_half_exited`` on both builds
+   * - DR36
+     - The plan named scheduler eligibility as the release condition, which
+       needs a valid head and would deadlock a warp with an empty buffer, and
+       left open whether a held return and a clearing command can meet.
+     - minor
+     - The documents name the reconvergence unit's ready flag. A command
+       clears the held count in the cycle it is requested and blocks any
+       release of that warp, so no credit of the old stream is presented
+       after it.
+     - assertion ``a_credits_bounded`` (credits of a warp never exceed two)
