@@ -47,7 +47,9 @@ warp handles divergence, thread exit and workgroup barriers.
   credits, round-robin, within 2 x `NUM_WARPS` cycles of the warp resolving.
 - Writes are held in slots per bank (per lane and bank in build C), records
   retire in the order they were taken on their port, and launch register
-  writes are bounded by `LAUNCH_WAIT_LIMIT`.
+  beats are written lane by lane, each lane when its own write slots of the
+  bank are empty, and go ahead of unit writes after `LAUNCH_WAIT_LIMIT`
+  cycles.
 - Launch port with slot reservation per workgroup, APB3 registers with trap and
   error records, counters and an interrupt, and a C register header
   (`include/gzws_regs.h`).
