@@ -17,7 +17,8 @@ module gzws_scheduler_wait_checker
     input logic [NUM_WARPS-1:0] scoreboard_sched_long_wait,
     input logic [NUM_WARPS-1:0] reconv_sched_barrier_wait,
     input logic [NUM_WARPS-1:0] reconv_sched_stopped,
-    input logic [NUM_WARPS-1:0] pick_request
+    input logic [NUM_WARPS-1:0] pick_request,
+    input logic [NUM_WARPS-1:0] overdue_members
 );
 
   int unsigned                 refused       [NUM_WARPS];
@@ -64,6 +65,10 @@ module gzws_scheduler_wait_checker
       overdue[warp] = waited_outside[warp] == GROUP_WAIT_LIMIT;
     end
   end
+
+  a_overdue_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue_members == overdue)
+  else $error("overdue warps %b, expected %b", overdue_members, overdue);
 
   assign group_stalled = (active_members & reconv_warp_live & ~scoreboard_sched_long_wait &
       ~reconv_sched_barrier_wait & ~reconv_sched_stopped) == '0;
