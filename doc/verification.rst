@@ -276,7 +276,7 @@ has a bit set only for each source the form names.
      - sub-warps that must be dispatched after their warp's STOP
    * - ``check_issue_rate``
      - none
-     - the earlier name of ``target_issue_rate``, which is taken first when
+     - another name for ``target_issue_rate``, which takes precedence when
        both are set
    * - ``check_collect_median``, ``check_collect_p99``
      - none
@@ -337,297 +337,38 @@ count (instructions presented, taken into the buffer and flushed from it), the
 mean number of warps in each state in cycles without a pick, and the
 collector-cycles spent waiting by cause.
 
-The table gives the breakdown of the shipped RTL before the fetch-credit and
-launch-write changes described in :doc:`design` (its sections on fetch credits
-and writeback), from ``scripts/run_test.sh`` runs of the kernels at their listed
-seeds (28, 29 and 32). Build C4 is build C with ``GZWS_NUM_COLLECTORS`` = 4,
-built as ``make perf-groups`` builds its points (``SIM_DEFINES`` and
-``SIM_NAME``). Build C with full masks was not run on that RTL.
+Before fetch credits were held behind unresolved control flow and launch
+beats were written lane by lane, the probe charged 1452 of 24956 cycles of the
+one-row run of build R and 1750 of 17958 cycles of the scattered run of build
+C, at issue rates of 0.942 and 0.903 (RTL of commit e7a3923), against 880 and
+837 lost cycles and rates of 0.964 and 0.951 with those changes.
 
-.. list-table:: Lost cycles by cause, RTL before the changes
+The table gives the breakdown with the changes, from the ``make test`` runs
+of the kernels at their listed seeds (full masks 28, one-row 29) and from
+``scripts/run_test.sh`` runs at seed 32 for the scattered masks and for build
+``c4``. It has not been measured on the current RTL.
+
+.. csv-table:: Lost cycles by cause (RTL of commit 0f82261)
    :header-rows: 1
 
-   * - Build, kernel
-     - Window
-     - Lost
-     - Two-cycle rule
-     - Scoreboard
-     - Buffer empty
-     - Branch or pop
-     - Other scheduler
-     - Collectors
-     - With fewer than 8 live warps
-   * - R, full
-     - 32592
-     - 16
-     - 0
-     - 15
-     - 0
-     - 0
-     - 0
-     - 1 (dispatch queue full)
-     - 15
-   * - R, one-row
-     - 24956
-     - 1452
-     - 830
-     - 297
-     - 108
-     - 40
-     - 26 (15 control, 11 credits)
-     - 151 (urgent read)
-     - 386
-   * - R, scattered
-     - 63772
-     - 92
-     - 0
-     - 79
-     - 4
-     - 8
-     - 1 (control)
-     - 0
-     - 92
-   * - C, one-row
-     - 24883
-     - 1379
-     - 912
-     - 325
-     - 89
-     - 14
-     - 39 (15 control, 24 credits)
-     - 0
-     - 281
-   * - C, scattered
-     - 17958
-     - 1750
-     - 1108
-     - 321
-     - 207
-     - 67
-     - 47 (31 control, 16 credits)
-     - 0
-     - 1201
-   * - C4, full
-     - 32603
-     - 27
-     - 0
-     - 25
-     - 0
-     - 0
-     - 0
-     - 2 (urgent read)
-     - 26
-   * - C4, one-row
-     - 25019
-     - 1515
-     - 932
-     - 310
-     - 111
-     - 21
-     - 19 (15 control, 4 credits)
-     - 122 (urgent read)
-     - 443
-   * - C4, scattered
-     - 17960
-     - 1752
-     - 926
-     - 316
-     - 176
-     - 52
-     - 30 (control)
-     - 252 (urgent read)
-     - 1169
+   "Build, kernel", Window, Lost, Two-cycle rule, Scoreboard, Buffer empty, Branch or pop, Other scheduler, Collectors, With fewer than 8 live warps, Rate with 8 or more live warps
+   "R, full", 32595, 19, 0, 15, 2, 0, 0, 2 (dispatch queue full), 18, 1.000
+   "R, one-row", 24384, 880, 499, 138, 69, 17, "19 (15 control, 4 credits)", 138 (urgent read), 322, 0.976
+   "C, full", 32597, 21, 0, 15, 6, 0, 0, 0, 21, 1.000
+   "C, one-row", 24310, 806, 570, 169, 35, 10, "22 (15 control, 7 credits)", 0, 219, 0.975
+   "C, scattered", 17045, 837, 501, 217, 48, 26, "45 (30 control, 15 credits)", 0, 496, 0.977
+   "``c4``, scattered", 17540, 1332, 489, 259, 150, 69, 25 (control), 340 (urgent read), 989, 0.976
 
-No cycle was charged to a full former queue, to a reservation or to an
-unexplained state. The two-cycle rule and the empty buffer are the symptoms of
-a warp pool starved of instructions: in the idle cycles of the one-row run on
-build R, 8.9 of the 16 warps on average had an empty buffer. The fetch port
-carries one instruction per cycle over all warps, and in that run it presented
-24620 instructions in 24956 cycles, of which 1044 were flushed, about two per
-loop iteration of each warp (the instructions fetched past the loop's taken
-branch). One-sub-warp instructions need every fetch slot, so the flushed
-fetches alone cap the rate near 0.96. On build C with scattered masks the
-launch of sixteen warps took 1800 cycles to reach eight live warps, because a
-register beat waited for its bank to be free in all sixteen lanes at once; over
-the cycles with eight or more live warps the rate was 0.958. Collectors cost
-cycles only at four collectors, and there the oldest collector was held by an
-urgent read of another collector.
-
-With credits held behind control flow and launch beats written lane by lane,
-the same probe gives the breakdown below, from the runs of ``make test`` at the
-listed seeds (full 28, one-row 29) and from ``scripts/run_test.sh`` runs at
-seed 32 for the scattered masks and for build C4.
-
-.. list-table:: Lost cycles by cause, current RTL
-   :header-rows: 1
-
-   * - Build, kernel
-     - Window
-     - Lost
-     - Two-cycle rule
-     - Scoreboard
-     - Buffer empty
-     - Branch or pop
-     - Other scheduler
-     - Collectors
-     - With fewer than 8 live warps
-     - Rate with 8 or more live warps
-   * - R, full
-     - 32595
-     - 19
-     - 0
-     - 15
-     - 2
-     - 0
-     - 0
-     - 2 (dispatch queue full)
-     - 18
-     - 1.000
-   * - R, one-row
-     - 24384
-     - 880
-     - 499
-     - 138
-     - 69
-     - 17
-     - 19 (15 control, 4 credits)
-     - 138 (urgent read)
-     - 322
-     - 0.976
-   * - C, full
-     - 32597
-     - 21
-     - 0
-     - 15
-     - 6
-     - 0
-     - 0
-     - 0
-     - 21
-     - 1.000
-   * - C, one-row
-     - 24310
-     - 806
-     - 570
-     - 169
-     - 35
-     - 10
-     - 22 (15 control, 7 credits)
-     - 0
-     - 219
-     - 0.975
-   * - C, scattered
-     - 17045
-     - 837
-     - 501
-     - 217
-     - 48
-     - 26
-     - 45 (30 control, 15 credits)
-     - 0
-     - 496
-     - 0.977
-   * - C4, scattered
-     - 17540
-     - 1332
-     - 489
-     - 259
-     - 150
-     - 69
-     - 25 (control)
-     - 340 (urgent read)
-     - 989
-     - 0.976
-
-Flushed fetches fell from 1044 to 554 in the one-row run of build R and from
-884 to 382 in the scattered run of build C. A flush remains when the branch
-reaches the buffer only after the entry before it has issued: the buffer then
-looks free of control flow, and the credit fetches past the branch. Eight warps
-are live after 965 cycles instead of 1800 on build C with scattered masks. The
-launch port now sets the pace of the ramp, because it takes one beat every
-other cycle (45 beats per warp). Most of the remaining loss on the scattered
-runs falls in the ramp and in the tail, where the first warps launched have
-finished. With eight or more live warps every run reaches 0.975 or more. At
-four collectors the oldest collector is still held by urgent reads in 2 % of
-the cycles, and the collect latency of the scattered runs is 4 at the median
-on build C and C4, against 3 before, because more sub-warps compete for the
-banks.
-
-Returning held credits ahead of issue credits, so that a warp whose credits
-are all held cannot wait without bound, moved ``perf_issue_row`` from 0.964 to
-0.965 on build R and from 0.967 to 0.966 on build C, and
-``perf_issue_scattered_check`` on build C from 0.939, 0.944 and 0.945 to 0.952,
-0.956 and 0.942 at seeds 33, 34 and 41. The breakdowns above and the seed table
-below were measured before that change.
-
-The issue rate over seeds 32 to 41, with the collect latency of the same runs,
-is given below for the current RTL. Each run is one ``scripts/run_test.sh``
-call of the kernel on the build's binary, and every run passed. The full-mask
-kernels and build R with scattered masks were run on the seeds listed only.
-
-.. list-table:: Issue rate over seeds, current RTL
-   :header-rows: 1
-
-   * - Build, kernel
-     - Seeds
-     - Rate min, median, max
-     - Latency median, highest
-     - Latency 99th percentile, highest
-   * - R, one-row
-     - 32 to 41
-     - 0.960, 0.965, 0.979
-     - 3 (seeds 36 and 39), 2 on the others
-     - 5
-   * - C, one-row
-     - 32 to 41
-     - 0.956, 0.962, 0.966
-     - 3 (seeds 34 and 36), 2 on the others
-     - 5
-   * - C4, one-row
-     - 32 to 41
-     - 0.954, 0.959, 0.966
-     - 3 (seeds 34 and 39), 2 on the others
-     - 5
-   * - C, scattered
-     - 32 to 41
-     - 0.931, 0.944, 0.951
-     - 4
-     - 5
-   * - C4, scattered
-     - 32 to 41
-     - 0.920, 0.925, 0.936
-     - 4 (3 at seed 34)
-     - 5
-   * - R, scattered
-     - 32
-     - 0.998
-     - 1
-     - 3
-   * - R, full
-     - 32, 33
-     - 0.999, 0.999
-     - 2
-     - 4
-   * - C, full
-     - 32, 33
-     - 0.999, 0.999
-     - 2
-     - 4
-   * - C4, full
-     - 32, 33
-     - 0.999, 0.999
-     - 2
-     - 4
-
-The collect-latency median at full writeback load stays above 2 on the
-scattered runs. Two smaller read wait bounds were tried on build C with
-scattered masks, each on a copy of the tree: ``READ_WAIT_MAX`` = 2 gave a
-median of 3 and rates of 0.938 and 0.925 at seeds 32 and 40 (0.951 and 0.931
-with the shipped bound of 3), and ``READ_WAIT_MAX`` = 1 gave a median of 2 and
-a rate of 0.917 at seed 32, with 239 lost cycles charged to unit credits and
-eight live warps reached only after 1492 cycles, because urgent reads held
-back both the launch writes and the writes whose retirement returns credits.
-The shipped bound was kept.
+Over these runs the fetch port flushed 554 instructions in the one-row run of
+build R and 382 in the scattered run of build C. These are fetches past a
+branch that reached the buffer only after the entry before it had issued
+(:doc:`design`, section Fetch credits). On build C with scattered masks eight
+warps are live after 965 cycles. The launch port sets the pace of that ramp,
+because it takes one beat every other cycle (45 beats per warp). Most of the
+remaining loss on the scattered runs falls in the ramp and in the tail, where
+the first warps launched have finished, and with eight or more live warps
+every run reaches 0.975 or more. At four collectors the oldest collector is
+held by urgent reads in 2 % of the cycles.
 
 Tests
 -----
@@ -695,9 +436,7 @@ The built-in kernels are written out by the testbench from the sizes of
 ``gzws_pkg``, so they run at every build. Thread counts and the address stride
 of a warp follow ``WARP_WIDTH``, the overflow kernel has ``STACK_DEPTH`` / 2 + 1
 branches (at least ten), ``nest_full`` has ``STACK_DEPTH`` - 1, and every
-built-in kernel keeps to registers ``r0`` to ``r15``. At the shipped sizes
-``basic``, ``branchy`` and the overflow kernel of ``csr_trap`` are the same
-instruction lists as before they were scaled.
+built-in kernel keeps to registers ``r0`` to ``r15``.
 
 Each protocol-error test checks that the transfer is dropped, that exactly the
 expected ``ERROR`` bit is set, that ``irq`` is raised, and that writing the bit
@@ -832,8 +571,7 @@ Kernels
        dependency-free ALU instructions and goes overdue at each of them. It
        must be picked in place (``check_group_wait`` 96, which is
        ``GROUP_WAIT_LIMIT`` plus 32) and the group must not move off its busy
-       members (``max_busy_group_moves`` 0). Covers the overdue warp served in
-       place, the scheduler change of the third review round
+       members (``max_busy_group_moves`` 0)
    * - ``sched_overdue_sfu``
      - build C, three seeds: the same shape, with three of every eight
        instructions of the group on an SFU that takes a sub-warp every three
@@ -959,25 +697,75 @@ barrier. Whether those warps complete before or after the lower half arrives
 depends on the store latencies, but by the second barrier they have completed,
 so that barrier counts exits that happened before any warp arrived.
 
-Cover points are merged on build R only. For build C the points in the table
-were read once from the coverage data of ``single_thread``,
-``read_meets_write``, ``exit_in_flight``, ``nest_full_stack`` and
-``barrier_half_exited`` on their listed seeds, and every checker cover point
-in the table was hit.
-``c_done_after_exit_in_collectors`` held in one cycle of ``exit_in_flight`` and
-in one of ``read_meets_write``, so its margin on build C is small.
+The cover points named in the table are merged over the runs of both shipped
+builds by ``make coverage`` (`Cover points`_).
+
+Unit testbenches
+----------------
+
+The scoreboard, the reconvergence unit and the operand path have testbenches
+of their own in ``dv/units``. Each drives the ports of its unit, keeps its own
+model of the unit's rules, and ends with its pass and fail counts. ``make
+test`` runs the three on build R, and the operand testbench on build C as well
+(``operand_c``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test key
+     - Unit
+     - Cases
+   * - ``scoreboard``
+     - ``gzws_scoreboard``
+     - RAW, WAW and WAR blocking, a release arriving with its reader at the head,
+       outstanding and owed record counts, long-latency waits, the clear at
+       launch, random traffic and reset in mid-traffic
+   * - ``reconv``
+     - ``gzws_reconv`` with its stack, barrier, merge and report modules
+     - nesting to ``STACK_DEPTH`` and the overflow trap, threads leaving a
+       loop in different iterations, uniform branches inside divergent paths,
+       exits on one path and while sub-warps drain, a return to the base entry
+       followed by the old rpc, JMP and illegal instructions, a barrier after
+       half the workgroup has exited, relaunch, random programs with barriers
+       on fixed seeds, and reset in mid-traffic
+   * - ``operand``, ``operand_c``
+     - ``gzws_operand`` with its collectors, bank arbiter and register file
+     - conflict-free, shared and same-bank reads, three sources, a refill in
+       the cycle of the last return, a write on a read's bank below and at the
+       read wait bound, random traffic with partial lanes and backpressure,
+       reset in mid-traffic with a sub-warp offered in the first cycle after
+       it, and the collect-latency and sub-warp-rate figures
+
+Coverage
+--------
+
+The testbench binaries of the shipped builds carry line, branch and
+cover-point coverage, so ``make coverage`` after ``make test`` reads the data
+of the runs that ``make test`` made and runs nothing again. It merges the data
+of every unit testbench and every top-level run of builds R and C (the test
+builds ``c4`` and ``g1`` are left out) and prints ``FIGURE coverage_lines``,
+``FIGURE coverage_branches`` and ``FIGURE cover_points`` with ``MET`` or
+``MISSED``. The target is 90 % of lines and branches and every cover point
+hit. The measured figures are given in the README.
+
+Verilator gives a line point to each block of procedural statements and a
+branch point to each if, else, case and ?: arm. A continuous assignment has no
+line point, and only its ?: arms are counted as branches, so most of the
+continuous assignments of the RTL are not measured by the line and branch
+figures. A point is counted once per source position, whatever the instance
+or build. Expression, toggle and FSM coverage are not collected, and a
+generate branch that neither shipped build elaborates has no points. The
+exclusions, each with its reason, are in ``dv/coverage/exclusions``.
 
 Cover points
-------------
+~~~~~~~~~~~~
 
 The test plan's cover points are ``cover property`` statements in the bound
-checkers, each clocked and disabled in reset. ``make coverage`` builds with
-``--coverage-user``, merges the counts of every run by checker and label, and
-lists each point with its count and the first runs that hit it. The count is
-the number of cycles in which the condition held, summed over all instances.
-The target is that every point is hit, and the report ends with
-``FIGURE cover_points=HIT/TOTAL target=all`` and ``MET`` or ``MISSED``, after a
-list of the points that were missed. Coverage is collected on build R only.
+checkers, each clocked and disabled in reset. ``make coverage`` lists each
+point with its count, summed over instances and runs, and the first runs that
+hit it. The count is the number of cycles in which the condition held. The
+points that were missed are listed before the figure. The last column of the
+table names the tests written to reach each point.
 
 .. list-table::
    :header-rows: 1
@@ -986,7 +774,7 @@ list of the points that were missed. Coverage is collected on build R only.
    * - Name
      - Checker
      - What it shows
-     - Hit by
+     - Aimed at by
    * - ``c_read_meets_write``
      - ``gzws_operand_checker``
      - a collector read is pending on a bank that a writeback writes in the
@@ -999,31 +787,30 @@ list of the points that were missed. Coverage is collected on build R only.
    * - ``c_urgent_read_holds_write``
      - ``gzws_write_slots_checker``
      - a write held in a slot waits because an urgent read holds its bank
-     - not measured since the write slots were added
+     - ``raw_held_lane``
    * - ``c_record_held_slots_full``
      - ``gzws_writeback_checker``
      - a record waits on its port because a slot queue it needs is full
-     - not measured yet
+     - no test in particular
    * - ``c_retire_same_cycle_completions``
      - ``gzws_writeback_checker``
      - two records of one port complete in the same cycle and retire one
        after the other (DR20)
-     - not measured yet (``same_cycle_writes`` is written for it)
+     - ``same_cycle_writes``
    * - ``c_launch_write_overdue``
      - ``gzws_write_slots_checker``
      - a launch register write goes ahead of slot writes after waiting
        ``LAUNCH_WAIT_LIMIT`` cycles (DR24)
-     - not measured yet (``relaunch_traffic`` is written for it)
+     - ``relaunch_traffic``
    * - ``c_credit_held``
      - ``gzws_ibuf_checker``
      - a warp holds a fetch credit behind unresolved control flow
-     - ``perf_issue_row``, ``branchy``, ``relaunch_traffic`` (single runs, not
-       yet by ``make coverage``)
+     - ``perf_issue_row``, ``branchy``, ``relaunch_traffic``
    * - ``c_credit_released``
      - ``gzws_ibuf_checker``
      - a held credit is returned after the warp resumes without a command
-     - ``perf_issue_row``, ``branchy``, ``relaunch_traffic`` (single runs, not
-       yet by ``make coverage``)
+     - ``perf_issue_row``, ``branchy``, ``relaunch_traffic``,
+       ``held_credit_return``
    * - ``c_refill_on_last_return``
      - ``gzws_collector_checker``
      - a collector is taken and refilled in the cycle its last words return
@@ -1059,6 +846,11 @@ list of the points that were missed. Coverage is collected on build R only.
      - ``gzws_scheduler_checker``
      - the former queue holds ``FORMER_QUEUE_DEPTH`` instructions (DR1)
      - ``credit_exhaust``
+   * - ``c_queue_charged_full``
+     - ``gzws_top_queue_charge_checker``
+     - the scheduler has charged every former-queue entry while the queue
+       holds at least one instruction (DR26)
+     - ``credit_exhaust``, ``sched_ctrl_full_queue``
    * - ``c_reserve_holds_other``
      - ``gzws_scheduler_checker``
      - a warp with enough credits is refused because its unit is reserved for
@@ -1116,8 +908,7 @@ list of the points that were missed. Coverage is collected on build R only.
 
 The completed-warp count of ``c_barrier_counts_exited`` and the owed branch
 records of ``c_nodest_record_in_branch`` are kept by the checkers themselves,
-not read from the design. The build C entries of the test list are not part
-of the coverage run, and the single-lane case of variant C is not counted.
+not read from the design.
 
 Build and run
 -------------
@@ -1167,119 +958,18 @@ The points together reach both ends of every range on both variants, in the
 points ``min`` and ``max``, and the corner shapes below. ROWS is
 ``WARP_WIDTH`` / ``NUM_LANES``.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - Point
-     - Variants
-     - Warps
-     - Width
-     - Lanes
-     - ROWS
-     - Banks
-     - Collectors
-     - Registers
-     - Stack
-     - Group
-     - Shape
-   * - ``min``
-     - R, C
-     - 4
-     - 32
-     - 8
-     - 4
-     - 2
-     - 2
-     - 16
-     - 8
-     - 1
-     - every size at the bottom of its range
-   * - ``max``
-     - R, C
-     - 32
-     - 128
-     - 32
-     - 4
-     - 8
-     - 8
-     - 128
-     - 32
-     - 32
-     - every size at the top of its range, the largest practical build
-   * - ``one_row``
-     - R, C
-     - 8
-     - 32
-     - 32
-     - 1
-     - 4
-     - 4
-     - 32
-     - 16
-     - 8
-     - one row per warp (DR11), one fetch group
-   * - ``sixteen_rows``
-     - R, C
-     - 16
-     - 128
-     - 8
-     - 16
-     - 8
-     - 2
-     - 64
-     - 16
-     - 4
-     - sixteen rows (DR2) on two collectors
-   * - ``odd_sizes``
-     - C
-     - 12
-     - 64
-     - 16
-     - 4
-     - 4
-     - 3
-     - 64
-     - 16
-     - 5
-     - warp and collector counts that are not powers of two, and a last fetch
-       group of two
-   * - ``two_banks``
-     - R
-     - 16
-     - 64
-     - 16
-     - 4
-     - 2
-     - 8
-     - 128
-     - 32
-     - 2
-     - two banks with eight collectors, where the issue rate is reported
-       (DR14)
-   * - ``eight_rows``
-     - C
-     - 8
-     - 64
-     - 8
-     - 8
-     - 8
-     - 4
-     - 16
-     - 8
-     - 1
-     - 16 registers over eight banks, two words per bank, warp and row
-   * - ``wide_lanes``
-     - R
-     - 4
-     - 64
-     - 32
-     - 2
-     - 2
-     - 6
-     - 128
-     - 32
-     - 4
-     - 32 lanes with two rows
+   Point, Variants, Warps, Width, Lanes, ROWS, Banks, Collectors, Registers, Stack, Group, Shape
+   ``min``, "R, C", 4, 32, 8, 4, 2, 2, 16, 8, 1, every size at the bottom of its range
+   ``max``, "R, C", 32, 128, 32, 4, 8, 8, 128, 32, 32, "every size at the top of its range, the largest practical build"
+   ``one_row``, "R, C", 8, 32, 32, 1, 4, 4, 32, 16, 8, "one row per warp (DR11), one fetch group"
+   ``sixteen_rows``, "R, C", 16, 128, 8, 16, 8, 2, 64, 16, 4, sixteen rows (DR2) on two collectors
+   ``odd_sizes``, C, 12, 64, 16, 4, 4, 3, 64, 16, 5, "warp and collector counts that are not powers of two, and a last fetch group of two"
+   ``two_banks``, R, 16, 64, 16, 4, 2, 8, 128, 32, 2, "two banks with eight collectors, where the issue rate is reported (DR14)"
+   ``eight_rows``, C, 8, 64, 8, 8, 8, 4, 16, 8, 1, "16 registers over eight banks, two words per bank, warp and row"
+   ``wide_lanes``, R, 4, 64, 32, 2, 2, 6, 128, 32, 4, 32 lanes with two rows
 
 Every point runs ``lint`` (Verilator -Wall with the waivers of
 ``rtl/gzws_lint.vlt``, and slang, on the point's file list, as ``make lint``
@@ -1311,7 +1001,8 @@ Issue-rate seed sets
 The specification's issue-rate target must hold on every seed, so
 ``make perf-seeds`` runs ``perf_seeds_full``, ``perf_seeds_row`` and
 ``perf_seeds_scattered`` on seeds 32 to 41 on build R, build C and build
-``c4`` (build C with four collectors, the collector count of the requirement).
+``c4`` (build C with four collectors, the count at which the issue-rate
+target is stated).
 Each run fails when its issue rate is below 0.9, its collect-latency median is
 above 2 or its 99th percentile is above 6. The streams run at full writeback
 load, so the median check is stricter here than the specification's latency
@@ -1322,135 +1013,75 @@ median and 99th percentile over the ten seeds, and it fails when a run fails
 that ``dv/tests/known_failing.list`` does not name. Runs that are not list
 entries are keyed ``KERNEL-SEED`` on build R and ``KERNEL-SEED-BUILD`` on the
 others, as entries of the lists would be. ``PERF_KERNELS``, ``PERF_BUILDS`` and
-``PERF_SEEDS`` select a part of the sets.
+``PERF_SEEDS`` select a part of the sets. The figures are given in the README.
 
 Seed 32 of each stream on each of the three builds is also an entry of
 ``dv/tests/kernels.list``, so ``make test`` runs nine of the 90 runs and
 builds ``c4``. The complete sets are run outside CI because of their cost.
-On this 8-core machine, shared with other jobs, ``make -j2 perf-seeds`` took
-3665 s and 4844 s of processor time for the 90 runs, about 54 s of processor
-time a run, and the ``c4`` build took 4 min 50 s with two compile jobs and
-5.8 min of processor time. The nine runs and the ``c4`` build add about 14
-minutes of processor time to ``make test``, and the complete sets would add
-about 87. The effect on the wall time of CI was not measured.
+With ``make -j2 perf-seeds`` the 90 runs took 3665 s and 4844 s of processor
+time (RTL of commit e7a3923), and the ``c4`` build 5.8 minutes of processor
+time.
 
-The sets were run once on the RTL of commit e7a3923. Issue rates are given to
-four places, and a collect-latency figure is the same on every seed unless a
-range is given.
+The collect-latency median at full writeback load stays above 2 on the
+one-row and scattered runs. A shorter read wait bound lowers it at a cost in
+issue rate, because urgent reads then hold back the launch writes and the
+writes whose retirement returns credits. On build C with scattered masks at
+seed 32 (RTL of commit 0f82261, each bound on a copy of the tree), the figures
+were these.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stream
-     - Build
-     - Issue rate, min, median, max
+   * - ``READ_WAIT_MAX``
      - Collect median
-     - Collect 99th percentile
-     - Runs passing
-   * - full masks
-     - R
-     - 0.9992, 0.9994, 0.9996
-     - 2
+     - Issue rate
+   * - 3 (shipped)
      - 4
-     - 10 of 10
-   * - one-row masks
-     - R
-     - 0.9378, 0.9415, 0.9476
-     - 2
-     - 5
-     - 10 of 10
-   * - scattered masks
-     - R
-     - 0.9983, 0.9985, 0.9986
-     - 1
+     - 0.951
+   * - 2
      - 3
-     - 10 of 10
-   * - full masks
-     - C
-     - 0.9990, 0.9991, 0.9996
+     - 0.938
+   * - 1
      - 2
-     - 4
-     - 10 of 10
-   * - one-row masks
-     - C
-     - 0.9400, 0.9425, 0.9457
-     - 2
-     - 5
-     - 10 of 10
-   * - scattered masks
-     - C
-     - 0.8964, 0.9017, 0.9064
-     - 3 (7 runs)
-     - 5 (7 runs)
-     - 0 of 10
-   * - full masks
-     - ``c4``
-     - 0.9989, 0.9991, 0.9993
-     - 2
-     - 4
-     - 10 of 10
-   * - one-row masks
-     - ``c4``
-     - 0.9393, 0.9425, 0.9465
-     - 2
-     - 5
-     - 10 of 10
-   * - scattered masks
-     - ``c4``
-     - 0.9001, 0.9020, 0.9090
-     - 3
-     - 5
-     - 0 of 10
-
-Every scattered-mask run of build C and of ``c4`` fails and is listed in
-``dv/tests/known_failing.list`` with its figures. On build C seeds 33, 34
-and 41 miss the issue-rate target (0.8964, 0.89999 and 0.8986), and the
-other seven have a collect median of 3. On ``c4`` every seed meets the rate
-and has a median of 3. A run that fails in the testbench stops before the
-collect-latency probe prints, so the three rate misses of build C have no
-latency figures.
+     - 0.917
 
 Formal proofs
 -------------
 
-``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys and
-fails on any task that does not pass, including an undecided or timed-out one.
-The harnesses are built at the reduced size of ``dv/formal/sizes.f``: 4 warps
-of 8 threads on 4 lanes, 2 banks, 2 collectors, 16 registers and a stack depth
-of 8. Each property is asserted twice on the same condition signals of
-``gzws_top_formal_checker``: as an immediate assertion in the harness for the
-proof, and as concurrent SVA in the checker, which is bound into ``gzws_top`` in
-every top-level test.
+``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys, one
+file after another in name order (also under ``make -j``), and passes ``-j 2``
+to SymbiYosys (``FORMAL_JOBS``), so at most two solver processes run at once.
+It fails on any task that does not pass, an undecided or timed-out one
+included. The harnesses are built at the reduced size of
+``dv/formal/sizes.f``: 4 warps of 8 threads on 4 lanes, 2 banks, 2
+collectors, 16 registers and a stack depth of 8. Each property is asserted
+twice on the same condition signals of ``gzws_top_formal_checker``: as an
+immediate assertion in the harness for the proof, and as concurrent SVA in the
+checker, which is bound into ``gzws_top`` in every top-level test.
 
 Every property is proved unbounded. A ``prove`` task is a k-induction with
 the ``smtbmc`` engine or a property-directed reachability run (``abc pdr``),
 and each ``cover`` task must reach every cover statement of its harness, so
 that the cases the proof is about are shown to occur. The one lemma checked by
 ``abc bmc3``, the scheduler's pick round, is checked from every state that
-meets the proved invariants, which makes it unbounded too (below). The run time in the table is the process time that SymbiYosys reports
-for the task, Yosys front end included, and the table at the end of this
-section gives the wall time as well. The hazard tasks use the ``bitwuzla``
-solver, which decides their induction step where ``yices`` had not finished
-after five minutes.
+meets the proved invariants, which makes it unbounded too (below). The hazard
+tasks use the ``bitwuzla`` solver, because ``yices`` does not decide their
+induction step within five minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 14 14 28 8 10
+   :widths: 34 20 20 26
 
    * - Property
      - Harness and task
-     - Mode
+     - Mode and depth
      - Covers reached (cover task, step)
-     - Run time
-     - Target
    * - every active thread is emitted exactly once, in exactly *k* sub-warps,
        *k* being the number of non-empty rows (variant R)
      - ``gzws_former``, ``r_prove``
      - unbounded, induction depth 10
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_full_warp`` (5), ``c_behind_full_queue`` (11), in ``r_cover``
-     - 16 s, cover 7 s
-     - ``make formal``
    * - column packing: every active thread exactly once, in exactly as many
        sub-warps as the fullest column has threads (variant C)
      - ``gzws_former``, ``c_prove``
@@ -1458,37 +1089,27 @@ after five minutes.
      - ``c_subwarps`` for *k* = 1 (4) and *k* = 2 (5), ``c_single_thread``
        (4), ``c_rows_packed`` (4), ``c_full_warp`` (5),
        ``c_behind_full_queue`` (11), in ``c_cover``
-     - 16 s, cover 9 s
-     - ``make formal``
    * - RAW and WAW at the pick and at issue: no source or destination of the
        instruction has a pending write (variants R and C)
      - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_raw_pick`` (7), ``c_waw_pick`` (7), in ``r_cover`` and ``c_cover``
-     - R 51 s, C 49 s, covers 88 s and 100 s
-     - ``make formal``
    * - RAW at a collector: no source of an allocated sub-warp is owed a write
        by an earlier instruction (variants R and C)
      - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_raw_collect`` (11)
-     - (same run)
-     - ``make formal``
    * - WAR at the pick: the destination is not a source that an older
        instruction of the warp has yet to read (variants R and C)
      - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_war_pick`` (10)
-     - (same run)
-     - ``make formal``
    * - WAR at a collector: when the first sub-warp of an instruction is
        allocated, no collector still has its destination unread (variants R
        and C)
      - ``gzws_hazard``, ``r_prove``, ``c_prove``
      - unbounded, induction depth 2
      - ``c_war_collect`` (14)
-     - (same run)
-     - ``make formal``
    * - every valid lane of every source of a sub-warp is read exactly once,
        from bank (register + warp + row) mod ``NUM_BANKS`` of its own row at
        address {warp, row, register / ``NUM_BANKS``}, with no write on that bank
@@ -1500,16 +1121,12 @@ after five minutes.
        (``data_r``, ``data_c``)
      - three sources, a shared source, refill on take, rows differing by lane
        (C), all by step 10
-     - reads R 4 s, C 18 s, words R 8 s, C 13 s, covers 6 s and 10 s
-     - ``make formal``
    * - a collector is complete within ``READ_WAIT_MAX`` + ``NUM_COLLECTORS`` x
        ``NUM_SOURCES`` - 1 cycles of its allocation (8 at the proof size), and
        is never reallocated while it holds a sub-warp (variants R and C)
      - ``gzws_operand_formal``
      - unbounded (``abc pdr``)
      - a completion one cycle short of the bound
-     - 5 s (R), 45 s (C)
-     - ``make formal``
    * - the mask of a stack level when the warp returns to it equals the mask
        at the divergence that made it a reconvergence entry, less the threads
        that exited in between, and the active mask never holds an exited thread
@@ -1517,8 +1134,6 @@ after five minutes.
      - unbounded, induction depth 3
      - ``c_returned`` (15), ``c_returned_after_exit`` (16),
        ``c_returned_nested`` (21), in ``cover``
-     - 9 s, cover 85 s
-     - ``make formal``
    * - a ready warp is picked within the wait bound of :doc:`interface`
        (section Performance), 140 cycles at the proof size with *B* = *Q* = 2,
        at fetch groups of 2, 1 and 4 warps
@@ -1528,16 +1143,12 @@ after five minutes.
        ``c_reserve_served`` (25), ``c_every_phase`` (26), in
        ``cover`` of ``gzws_scheduler``; all four in ``cover_g1`` and the last
        two in ``cover_g4``; ``c_two_reservations`` (1) in ``cover_free``
-     - 170 s for all tasks of the file
-     - ``make formal``
    * - round lemma: a warp requesting in the priority set is picked within a
        round, (``NUM_WARPS`` + 1)(*Q* + 1) cycles
      - ``gzws_scheduler_wait``, ``round``, ``round_g1``, ``round_g4``
      - unbounded, ``abc bmc3`` to depth 26 from every state that meets the
        scheduler invariants
      - (the covers above)
-     - (same run)
-     - ``make formal``
    * - the scheduler invariants: counter ranges, the reservation against the
        starving warps, the unit masks and the age order, both round-robin
        masks, the held winner, the active group, and the harness's held heads
@@ -1546,8 +1157,6 @@ after five minutes.
        ``invariants_g1``, ``invariants_g4``
      - unbounded, induction depth 4
      - (the covers above)
-     - 77 s for both tasks of ``gzws_scheduler``
-     - ``make formal``
 
 The hazard harness runs on both variants. The scheduler and scoreboard do not
 depend on the variant, and the harness takes *k* from the variant's packing, so
@@ -1616,8 +1225,7 @@ top-level test. The harnesses assert the same condition signals immediately.
 Unbounded results come from ``abc pdr`` or from k-induction with
 ``smtbmc``, and bounded ones from ``abc bmc3``.
 The operand and reconvergence harnesses have cover statements, run as
-``cover`` tasks of their ``.sby`` files, that show their cases reached within
-the depth of any bounded task.
+``cover`` tasks of their ``.sby`` files, that show their cases reached.
 
 The operand harness drives the ports of ``gzws_operand``. Sub-warps have at
 least one valid lane, and in variant R all lanes carry one row. Dispatch takes
@@ -1648,19 +1256,17 @@ slice it does not need, the bank of every needed read is that of its own
 row, and an arrived word equals the word the checker sampled. An idle
 collector has nothing pending or returning.
 
-Two deliberate test bugs, each applied to a copy of the RTL, were caught: the
-collector taking its word from the other bank of the lane (``a_read_data``), and
-a popped entry keeping its exited threads (``a_mask_exited``). The first was
-run again against the unbounded word proof, with ``~bank_q`` in place of
-``bank_q`` in the collector's forwarded word: ``data_c`` fails the induction
-step on ``l_words``, and a bounded run of the copy fails ``a_read_data`` at
-step 3. The second was
-run again against the unbounded reconvergence proof. Its ``prove`` task fails
-the induction step on ``a_mask_exited``, and a bounded run of the copy at depth
-22 fails ``a_mask_exited`` at step 16. A third bug, the reconvergence entry
-written with the not-taken threads only (``top_q[w].active & ~taken_active`` in
-place of ``top_q[w].active`` in the stack write word), fails the induction step
-on ``l_tracked_write``, and so does a bounded run at step 10.
+Three deliberate test bugs, each applied to a copy of the RTL, show that these
+proofs are not vacuous. With ``~bank_q`` in place of ``bank_q`` in the
+collector's forwarded word, so that the word comes from the other bank of the
+lane, ``data_c`` fails the induction step on ``l_words`` and a bounded run of
+the copy fails ``a_read_data`` at step 3. With a popped entry keeping its
+exited threads, the reconvergence ``prove`` task fails the induction step on
+``a_mask_exited`` and a bounded run at depth 22 fails it at step 16. With the
+reconvergence entry written with the not-taken threads only
+(``top_q[w].active & ~taken_active`` in place of ``top_q[w].active`` in the
+stack write word), the induction step fails on ``l_tracked_write``, and so
+does a bounded run at step 10.
 
 The reconvergence harness checks one stack level, chosen freely as a warp and
 a depth in the first cycle, so every level is covered. The stack RAM is
@@ -1750,10 +1356,7 @@ cycle shorter shows that the lemma is tight at the proof size. It fails at
 step 14: warp 0 requests from step 0 and is picked after warps 2, 1, 2 and 3,
 with the full queue turning back every winner for two cycles first. Warp 2 is
 held from before the run, and each later pick is the one the pointer makes
-towards warp 0. Before the hold ended at any pick, a held warp that stopped
-requesting kept its hold while others were picked past it, and the lemma
-needed rounds of (``NUM_WARPS`` (``NUM_WARPS`` - 1) / 2 + 2)(*Q* + 1) = 24
-cycles at this size. In a copy in which overdue warps are left out of the
+towards warp 0. In a copy in which overdue warps are left out of the
 priority set, the ``bound`` task fails its induction step on the count of
 cycles outside the set.
 
@@ -1768,14 +1371,6 @@ two units nearly out of credits and were not reached from reset within 27
 steps, so ``cover_free`` reaches them from a state that meets the invariants,
 with both made during the trace (step 1).
 
-Earlier versions of this harness found three faults in the pick, which the
-current rules remove. A warp overdue inside the active group waited for a
-unit reserved by a warp of another group, which could not be picked from
-outside. CTRL heads picked while the queue was full moved the pointer back
-below a warp that needed an entry, so that warp lost every freed entry. An
-overdue warp that was not requesting held its group in place past the bound
-of a ready warp outside it.
-
 The bound checker asserts the same bound in every top-level test of both
 builds. The units and the former of the testbench meet no fixed *B* or *Q*, so
 the checker takes for each wait the widest credit-return gap of the warp's
@@ -1788,126 +1383,55 @@ which stops before the figure is printed. In a copy of the checker with the
 bound cut to 20 cycles, ``credit_exhaust`` on build R failed on
 ``a_wait_bound`` at clock 1975.
 
-Every task of the tables above and below was run on its own with
-``sby -f FILE.sby TASK``, beside one or two other solver runs on a shared
-8-core machine that was also building and running simulations. The former and
-operand tasks were run on the RTL before the held pick winner and the
-refactored reconvergence unit, which they do not read, and the hazard and
-reconvergence tasks again after that change. The scheduler files were run
-on the two-level pick with a hold that ends at any pick, each as a whole with
-``sby -f -j 2`` as ``make formal`` runs it, and their process time is that of
-all their tasks. The
-wall time is the task's elapsed time and the process time is the processor
-time that SymbiYosys reports, Yosys front end included. ``make formal`` runs
-the files one after another in name order, also under ``make -j``, and passes
-``-j 2`` to SymbiYosys (``FORMAL_JOBS``), so at most two solver processes run
-at once.
+The run times below come from runs of each task alone with
+``sby -f FILE.sby TASK``, and of the two scheduler files as a whole with
+``sby -f -j 2``, as ``make formal`` runs them, on an 8-core machine shared
+with other runs. The wall time is the elapsed time and the process time is
+the processor time that SymbiYosys reports, Yosys front end included. The
+last column gives the commit whose RTL was proved. The RTL files and harnesses
+of the former and operand tasks have not changed since. Every file passed
+again in the formal stage of the last ``.ci/run`` on the current RTL, whose
+result is given in the README.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - File and task
-     - Result
-     - Wall time
-     - Process time
-   * - ``gzws_former`` ``r_prove``
-     - pass, unbounded
-     - 30 s
-     - 16 s
-   * - ``gzws_former`` ``c_prove``
-     - pass, unbounded
-     - 30 s
-     - 16 s
-   * - ``gzws_former`` ``r_cover``
-     - pass, every cover reached by step 11
-     - 14 s
-     - 7 s
-   * - ``gzws_former`` ``c_cover``
-     - pass, every cover reached by step 11
-     - 16 s
-     - 9 s
-   * - ``gzws_hazard`` ``r_prove``
-     - pass, unbounded
-     - 58 s
-     - 51 s
-   * - ``gzws_hazard`` ``c_prove``
-     - pass, unbounded
-     - 51 s
-     - 49 s
-   * - ``gzws_hazard`` ``r_cover``
-     - pass, every cover reached by step 14
-     - 117 s
-     - 88 s
-   * - ``gzws_hazard`` ``c_cover``
-     - pass, every cover reached by step 14
-     - 142 s
-     - 100 s
-   * - ``gzws_operand`` ``place_r``
-     - pass, unbounded
-     - 5 s
-     - 4 s
-   * - ``gzws_operand`` ``data_r``
-     - pass, unbounded
-     - 10 s
-     - 8 s
-   * - ``gzws_operand`` ``progress_r``
-     - pass, unbounded
-     - 6 s
-     - 5 s
-   * - ``gzws_operand`` ``place_c``
-     - pass, unbounded
-     - 22 s
-     - 18 s
-   * - ``gzws_operand`` ``data_c``
-     - pass, unbounded
-     - 15 s
-     - 13 s
-   * - ``gzws_operand`` ``progress_c``
-     - pass, unbounded
-     - 52 s
-     - 45 s
-   * - ``gzws_operand`` ``cover_r``
-     - pass, every cover reached by step 10
-     - 7 s
-     - 6 s
-   * - ``gzws_operand`` ``cover_c``
-     - pass, every cover reached by step 10
-     - 14 s
-     - 10 s
-   * - ``gzws_reconv`` ``prove``
-     - pass, unbounded
-     - 11 s
-     - 9 s
-   * - ``gzws_reconv`` ``cover``
-     - pass, covers reached at steps 15, 16 and 21
-     - 95 s
-     - 85 s
-   * - ``gzws_scheduler`` ``invariants`` and ``cover`` in one run with ``-j 2``
-     - pass: the invariants unbounded, covers reached at steps 6, 6, 25 and 26
-     - 77 s
-     - 77 s
-   * - ``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``
-     - pass: the round lemma and the bound unbounded at groups of 2, 1 and 4
-       warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25
-       and 26, and ``cover_free`` step 1
-     - 105 s
-     - 170 s
+   File and task, Result, Wall time, Process time, RTL
+   ``gzws_former`` ``r_prove``, "pass, unbounded", 30 s, 16 s, commit 350adc6
+   ``gzws_former`` ``c_prove``, "pass, unbounded", 30 s, 16 s, commit 350adc6
+   ``gzws_former`` ``r_cover``, "pass, every cover reached by step 11", 14 s, 7 s, commit 350adc6
+   ``gzws_former`` ``c_cover``, "pass, every cover reached by step 11", 16 s, 9 s, commit 350adc6
+   ``gzws_hazard`` ``r_prove``, "pass, unbounded", 58 s, 51 s, commit 62d3bec
+   ``gzws_hazard`` ``c_prove``, "pass, unbounded", 51 s, 49 s, commit 62d3bec
+   ``gzws_hazard`` ``r_cover``, "pass, every cover reached by step 14", 117 s, 88 s, commit 62d3bec
+   ``gzws_hazard`` ``c_cover``, "pass, every cover reached by step 14", 142 s, 100 s, commit 62d3bec
+   ``gzws_operand`` ``place_r``, "pass, unbounded", 5 s, 4 s, commit 350adc6
+   ``gzws_operand`` ``data_r``, "pass, unbounded", 10 s, 8 s, commit 350adc6
+   ``gzws_operand`` ``progress_r``, "pass, unbounded", 6 s, 5 s, commit 350adc6
+   ``gzws_operand`` ``place_c``, "pass, unbounded", 22 s, 18 s, commit 350adc6
+   ``gzws_operand`` ``data_c``, "pass, unbounded", 15 s, 13 s, commit 350adc6
+   ``gzws_operand`` ``progress_c``, "pass, unbounded", 52 s, 45 s, commit 350adc6
+   ``gzws_operand`` ``cover_r``, "pass, every cover reached by step 10", 7 s, 6 s, commit 350adc6
+   ``gzws_operand`` ``cover_c``, "pass, every cover reached by step 10", 14 s, 10 s, commit 350adc6
+   ``gzws_reconv`` ``prove``, "pass, unbounded", 11 s, 9 s, commit 62d3bec
+   ``gzws_reconv`` ``cover``, "pass, covers reached at steps 15, 16 and 21", 95 s, 85 s, commit 62d3bec
+   ``gzws_scheduler`` ``invariants`` and ``cover`` in one run with ``-j 2``, "pass: the invariants unbounded, covers reached at steps 6, 6, 25 and 26", 77 s, 77 s, commit dbbfb3c
+   "``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``", "pass: the round lemma and the bound unbounded at groups of 2, 1 and 4 warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25 and 26, and ``cover_free`` step 1", 105 s, 170 s, commit dbbfb3c
 
 Mutants
 -------
 
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line
 faults, each applied to a copy of the tree and run against the test named in
-its row. ``dv/mutants/README.md`` describes the draw and the run.
+its row by ``make mutants``. ``dv/mutants/README.md`` describes the draw, the
+run and the outcomes. The first 30 rows were drawn across the units, half of
+them in control logic. Later draws added rows M031 to M037 on the write slots
+and on the lines of the writeback unit and the collector that changed with the
+forwarded operand path (``scripts/mutants_draw.sh --since ca5346e`` with the
+table sizes 33, 35 and 37 and one file each). The outcome counts of the last
+run are given in the README.
 
-The first 30 rows were drawn across the units, half of them in control logic.
-Later draws added rows M031 to M037 on the write slots and on the lines of the
-writeback unit and the collector that changed with the forwarded operand path
-(``scripts/mutants_draw.sh --since ca5346e`` with the table sizes 33, 35 and
-37 and one file each). They were run with ``scripts/mutants_run.sh`` and
-every one was killed by its test.
-
-.. list-table::
+.. list-table:: Later rows and the check that catches each
    :header-rows: 1
 
    * - Row
@@ -1925,7 +1449,7 @@ every one was killed by its test.
    * - M033
      - the launch write wait never cleared, so every launch write is overdue
      - ``perf_issue_scattered``
-     - ``a_launch_free_bank``
+     - gone, its text left the file with the lane-by-lane launch writes
    * - M034
      - every written record needs every bank of its slices
      - ``random_mixed``
@@ -1943,23 +1467,16 @@ every one was killed by its test.
      - ``operand``
      - the operand compare against the model
 
-M031 first ran into the earlier wall-clock limit of 600 s before its
-watchdog fired, and was killed when run again with the limit of
-``make test``, which is now the default.
+Rows whose text has left its file are marked gone and are not run: M012 and
+M033, and M022 to M025, whose lines moved into ``gzws_rr_pick``,
+``gzws_reconv_report``, ``gzws_reconv_merge`` and a changed
+``gzws_reconv_stack`` when the reconvergence unit was split. Those modules have
+no rows of their own. The text of M021 stands at two lines of
+``gzws_reconv.sv``, and the row was moved by hand to the one in the warp state
+machine, where it was drawn.
 
-The reconvergence unit's arbiters, its trap and completion reports and its
-stack access were later moved into ``gzws_rr_pick``, ``gzws_reconv_report``,
-``gzws_reconv_merge`` and a changed ``gzws_reconv_stack``. The text of M022,
-M023, M024 and M025 left its file, so those rows are marked gone, and M020,
-M021 and the scheduler rows M027 to M029 moved to new lines. The text of
-M021 now stands at two lines of ``gzws_reconv.sv``, so it was moved by hand to
-the one in the warp state machine, where it was drawn. The moved rows were run
-again on the changed files: M020 and M021 are caught by the reconvergence
-checker's stack-depth assertion, M027 by ``a_starving_after_limit`` and M029
-by ``a_group_move_reason``, and M028 was proved equivalent again. The new
-files have no rows yet.
-
-Three survivors of the first 30 rows are resolved without a killing test.
+Two survivors of the first 30 rows are proved equivalent by eqy on build R
+(``dv/mutants/eqy``), and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -1975,10 +1492,6 @@ Three survivors of the first 30 rows are resolved without a killing test.
      - the fetch-group logic elaborated on build R, which has one group
      - proved equivalent by eqy on build R; build C has four groups and
        elaborates the same logic either way
-   * - M023
-     - the completion arbiter of the reconvergence unit stops rotating
-     - waived while its line existed, because the interface gives no order
-       between the completions of different warps; now gone
 
 The proof of M028 first runs ``opt -full`` and ``opt_dff -sat`` on both
 designs. In the mutant the active-group register is reset to every warp and
@@ -1986,19 +1499,20 @@ never loaded, because with one group the next group always equals the current
 one, so ``opt_dff`` replaces it by that constant, which is the tie-off of the
 original. Without these passes eqy finds no match for the register and fails.
 
-One further deliberate test bug was run by hand, outside ``make mutants``, to
-show that ``sfu_starvation`` catches a warp starved of unit credits. The tree
-was copied outside the repository and one line of ``rtl/gzws_scheduler.sv``
-(line 302) was changed in the copy from
-``reserve_valid_d[unit] = 1'b1;`` to ``reserve_valid_d[unit] = 1'b0;``, so no
-unit is ever reserved for a waiting warp. In the copy, build R was built with
-``make build/sim/top-r/built`` and the kernel was run with
+One further deliberate test bug is run by hand, outside ``make mutants``, to
+show that ``sfu_starvation`` catches a warp starved of unit credits. In a copy
+of the tree outside the repository, the line
+``reserve_valid_d[unit] = 1'b1;`` of ``rtl/gzws_scheduler.sv`` is changed to
+``reserve_valid_d[unit] = 1'b0;``, so no unit is ever reserved for a waiting
+warp. Build R of the copy is built with ``make build/sim/top-r/built`` and the
+kernel is run with
 ``scripts/run_test.sh sfu_starvation kernel/sfu_starvation build/sim/top-r 19``
-(what ``make build/test/sfu_starvation.result`` runs). The test failed on the
-testbench's wait bound at cycle 1694 with "launch 7 (warp 7) has waited 1001
-cycles for a dispatch at pc 4", the full warp at its first SFU instruction,
-and the longest wait of the run reached 2376 cycles. Unchanged, the kernel
-passes with a longest wait of 117 cycles on build R and 118 on build C.
+(what ``make build/test/sfu_starvation.result`` runs). On the RTL of commit
+28ce1f0 the test failed on the testbench's wait bound at cycle 1694 with
+"launch 7 (warp 7) has waited 1001 cycles for a dispatch at pc 4", the full
+warp at its first SFU instruction, and the longest wait of the run reached
+2376 cycles. Unchanged, the kernel passed with a longest wait of 117 cycles on
+build R and 118 on build C.
 
 Limits
 ------
