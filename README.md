@@ -150,11 +150,11 @@ pass on the current RTL, and the layout that passed is of commit e7a3923.
 
 - `make pnr` has passed only on the RTL of commit e7a3923, before the two-level pick, the held fetch credits and the lane-by-lane launch writes, and `make synth` has not been run on the current RTL of either build.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
-- The last `.ci/run` failed its test and coverage stages on the one-row seed-set runs and its mutant stage on M029. The runs were then listed as known failures and the assertion `a_overdue_matches` was added, and the test summary, the coverage report and M029 were run again, but `.ci/run` has not been run again as a whole.
+- The last `.ci/run` failed its test and coverage stages on the one-row seed-set runs, now listed as known failures, and its mutant stage on M029, now killed by the assertion `a_overdue_matches` in a run of its own. Only the test summary, the coverage report and M029 were run again, not `.ci/run` as a whole.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds and 4 on the scattered runs of build C (3 at four collectors), above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
 - `make perf-seeds` and `make perf-groups` have not been run on the current RTL.
-- `make sweep` has not been run on the current RTL, and `max`, `one_row`, `sixteen_rows` and `odd_sizes` have not passed since the scheduler change of DR25. `perf_issue_row` at `two_banks` misses the kernel's own 99th-percentile check (8 against 6), a limit the specification sets for the shipped builds only, and is a known failure. SM3 runs at the shipped builds only.
-- The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so it catches few faults in the top-level tests, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) stand in for it.
+- `make sweep` has not been run on the current RTL, and `max`, `one_row`, `sixteen_rows` and `odd_sizes` have not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` misses the kernel's own 99th-percentile check (8 against 6), a limit the specification sets for the shipped builds only, and is a known failure. SM3 runs at the shipped builds only.
+- The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
 - The sizes are set by defines into the package, so one compile holds one configuration, and a build R and a build C instance cannot share one netlist.
