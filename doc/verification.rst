@@ -705,9 +705,9 @@ Unit testbenches
 
 The scoreboard, the reconvergence unit and the operand path have testbenches
 of their own in ``dv/units``. Each drives the ports of its unit, keeps its own
-model of the unit's rules, and ends with its pass and fail counts. ``make
-test`` runs the three on build R, and the operand testbench on build C as well
-(``operand_c``).
+model of the unit's rules, and ends with its pass and fail counts.
+``make test`` runs the three on build R, and the operand testbench on build C
+as well (``operand_c``).
 
 .. list-table::
    :header-rows: 1
@@ -739,14 +739,14 @@ test`` runs the three on build R, and the operand testbench on build C as well
 Coverage
 --------
 
-The testbench binaries of the shipped builds carry line, branch and
-cover-point coverage, so ``make coverage`` after ``make test`` reads the data
-of the runs that ``make test`` made and runs nothing again. It merges the data
-of every unit testbench and every top-level run of builds R and C (the test
-builds ``c4`` and ``g1`` are left out) and prints ``FIGURE coverage_lines``,
-``FIGURE coverage_branches`` and ``FIGURE cover_points`` with ``MET`` or
-``MISSED``. The target is 90 % of lines and branches and every cover point
-hit. The measured figures are given in the README.
+The testbench binaries carry line, branch and cover-point coverage, so
+``make coverage`` after ``make test`` reads the data of the runs that
+``make test`` made and runs nothing again. It merges the data of every unit testbench and
+every top-level run of builds R and C (the test builds ``c4`` and ``g1`` are
+left out) and prints ``FIGURE coverage_lines``, ``FIGURE coverage_branches``
+and ``FIGURE cover_points`` with ``MET`` or ``MISSED``. The target is 90 % of
+lines and branches and every cover point hit. The measured figures are given
+in the README.
 
 Verilator gives a line point to each block of procedural statements and a
 branch point to each if, else, case and ?: arm. A continuous assignment has no
@@ -765,7 +765,8 @@ checkers, each clocked and disabled in reset. ``make coverage`` lists each
 point with its count, summed over instances and runs, and the first runs that
 hit it. The count is the number of cycles in which the condition held. The
 points that were missed are listed before the figure. The last column of the
-table names the tests written to reach each point.
+table names the tests meant to reach each point, and the report names the runs
+that did.
 
 .. list-table::
    :header-rows: 1
@@ -791,7 +792,7 @@ table names the tests written to reach each point.
    * - ``c_record_held_slots_full``
      - ``gzws_writeback_checker``
      - a record waits on its port because a slot queue it needs is full
-     - no test in particular
+     - none in particular
    * - ``c_retire_same_cycle_completions``
      - ``gzws_writeback_checker``
      - two records of one port complete in the same cycle and retire one
