@@ -2,31 +2,23 @@
 # usage: perf_summary.sh KERNEL BUILD KEY...
 # one line of issue-rate and collect-latency figures over the runs of one kernel and build
 set -uo pipefail
+. "$(dirname "$0")/run_results.sh"
 
 kernel=$1
 build=$2
 shift 2
-known_list=dv/tests/known_failing.list
 rates=()
 medians=()
 tails=()
-passed=0
-known=0
 failing=()
 
 for key in "$@"; do
   log=build/test/$key.log
-  result=$(cat "build/test/$key.result" 2> /dev/null || echo not-run)
+  count_run "$key"
   rates+=($(sed -n 's/^cycle [0-9]*: .*, \([0-9.]*\) a cycle$/\1/p' "$log" 2> /dev/null))
   medians+=($(sed -n 's/^FIGURE collect_median=\([0-9-]*\) .*/\1/p' "$log" 2> /dev/null))
   tails+=($(sed -n 's/^FIGURE collect_p99=\([0-9-]*\) .*/\1/p' "$log" 2> /dev/null))
-  if [ "$result" = pass ]; then
-    passed=$((passed + 1))
-  elif [ -f "$known_list" ] && awk -v key="$key" '$1 == key { found = 1 } END { exit !found }' "$known_list"; then
-    known=$((known + 1))
-  else
-    failing+=("$key")
-  fi
+  [ "$result" = pass ] || [ -n "$listed" ] || failing+=("$key")
 done
 
 # Lowest, median and highest over the runs that printed the figure. A run that fails in

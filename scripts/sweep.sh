@@ -2,10 +2,10 @@
 # usage: sweep.sh [LIST]
 # SWEEP_POINTS limits the run to the named points, SIM_JOBS sets the parallel builds and runs
 set -uo pipefail
+. "$(dirname "$0")/run_results.sh"
 
 list=${1:-dv/tests/sweep.list}
 jobs=${SIM_JOBS:-2}
-known_list=dv/tests/known_failing.list
 macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
 start=$(date +%s)
 
@@ -108,10 +108,6 @@ export -f build_one run_one
 
 printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
 
-reason_of() {
-  [ -f "$known_list" ] && awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' "$known_list"
-}
-
 # one line per point and variant, then the total
 status=0
 passed_points=0
@@ -125,19 +121,12 @@ for point in $(printf '%s\n' "${!point_keys[@]}" | sort); do
   known=0
   notes=""
   for key in ${point_keys[$point]}; do
-    result=$(cat "build/test/$key.result" 2> /dev/null || echo not-run)
-    if reason=$(reason_of "$key"); then
-      if [ "$result" = pass ]; then
-        passed=$((passed + 1))
-        notes+=" ${key##*/} passes but is listed as known failing;"
-      else
-        known=$((known + 1))
-        notes+=" ${key##*/} $result (known: $reason);"
-      fi
-    elif [ "$result" = pass ]; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
+    count_run "$key"
+    if [ -n "$listed" ] && [ "$result" = pass ]; then
+      notes+=" ${key##*/} passes but is listed as known failing;"
+    elif [ -n "$listed" ]; then
+      notes+=" ${key##*/} $result (known: $reason);"
+    elif [ "$result" != pass ]; then
       notes+=" ${key##*/} $result, see build/test/$key.log;"
     fi
   done

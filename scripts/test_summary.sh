@@ -1,37 +1,17 @@
 #!/usr/bin/env bash
 # usage: test_summary.sh TEST...
 set -uo pipefail
+. "$(dirname "$0")/run_results.sh"
 
-known_list=dv/tests/known_failing.list
-passed=0
-failed=0
-known=0
-fixed=0
 known_lines=()
-
-reason_of() {
-  [ -f "$known_list" ] && awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print "known: " $0; found = 1 } END { exit !found }' "$known_list"
-}
-
 for name in "$@"; do
-  result=$(cat "build/test/$name.result" 2>/dev/null || echo not-run)
-  if reason=$(reason_of "$name"); then
-    if [ "$result" = pass ]; then
-      passed=$((passed + 1))
-      fixed=$((fixed + 1))
-      result="pass, listed as known failing"
-    else
-      known=$((known + 1))
-    fi
-    known_lines+=("$(printf '%-32s %-12s %s' "$name" "$result" "$reason")")
+  count_run "$name"
+  if [ -z "$listed" ]; then
+    printf '%-32s %s\n' "$name" "$result"
     continue
   fi
-  if [ "$result" = pass ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  printf '%-32s %s\n' "$name" "$result"
+  [ "$result" = pass ] && result="pass, listed as known failing"
+  known_lines+=("$(printf '%-32s %-12s %s' "$name" "$result" "known: $reason")")
 done
 
 if [ "${#known_lines[@]}" -gt 0 ]; then
