@@ -2,9 +2,9 @@
 # usage: coverage_report.sh TEST...
 # an exclusion is a line FILE FIRST[-LAST][:ARM] REASON, ARM being a point comment such as else
 set -uo pipefail
+. "$(dirname "$0")/run_results.sh"
 
 target=90
-known_list=dv/tests/known_failing.list
 exclusions=dv/coverage/exclusions
 test_dir=build/test
 report=build/coverage
@@ -15,20 +15,16 @@ fail() {
 }
 
 rm -rf "$report"
-mkdir -p "$report/files"
+mkdir -p "$report"
 
 # results and data of every run
 data=()
-failed=0
 for name in "$@"; do
-  result=$(cat "$test_dir/$name.result" 2>/dev/null || echo not-run)
-  if [ "$result" != pass ]; then
-    if [ -f "$known_list" ] && awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' "$known_list"; then
-      echo "$name: $result, listed in $known_list"
-    else
-      echo "$name: $result, see $test_dir/$name.log"
-      failed=$((failed + 1))
-    fi
+  count_run "$name"
+  if [ "$result" != pass ] && [ -n "$listed" ]; then
+    echo "$name: $result, listed in $known_list"
+  elif [ "$result" != pass ]; then
+    echo "$name: $result, see $test_dir/$name.log"
   fi
   if [ -s "$test_dir/$name.dat" ]; then
     data+=("$test_dir/$name.dat")
@@ -43,53 +39,46 @@ done
 verilator_coverage --write "$report/merged.dat" "${data[@]}" > "$report/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge, see $report/merge.log"
 
-# rtl points, with waived lines taken out
-# A point is counted once per source position, so the instance path and the
-# parameter suffix of the module are dropped before the points are merged again.
-# Otherwise a point would be counted once per testbench and once per parameter set.
+# Every point is counted once per source position, so the parameter suffix of its module is
+# dropped and its instance path is replaced before verilator_coverage merges the points
+# again. The path becomes the file name for a line or branch of the rtl, so that the
+# hierarchy report gives the figures of each file, and cover for a cover point.
 awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
+  function field(name) {
+    return match(key, "\001" name "\002[^\001\047]*") ? substr(key, RSTART + length(name) + 2, RLENGTH - length(name) - 2) : ""
+  }
   BEGIN {
     while ((getline entry < exclusions) > 0) {
       if (entry ~ /^[[:space:]]*(#|$)/) continue
-      fields = split(entry, part, /[[:space:]]+/)
-      if (fields < 3 || part[2] !~ /^[0-9]+(-[0-9]+)?(:[a-z_]+)?$/) {
+      if (split(entry, part, /[[:space:]]+/) < 3 || part[2] !~ /^[0-9]+(-[0-9]+)?(:[a-z_]+)?$/) {
         print "bad exclusion, file, lines and a reason are needed: " entry > "/dev/stderr"
         bad = 1
         continue
       }
       count++
       waiver_file[count] = part[1]
-      split(part[2], lines, ":")
-      waiver_arm[count] = lines[2]
-      split(lines[1], range, "-")
-      waiver_first[count] = range[1] + 0
-      waiver_last[count] = (range[2] == "" ? range[1] : range[2]) + 0
+      waiver_first[count] = part[2] + 0
+      waiver_last[count] = part[2] ~ /^[0-9]+-/ ? substr(part[2], index(part[2], "-") + 1) + 0 : part[2] + 0
+      waiver_arm[count] = part[2] ~ /:/ ? substr(part[2], index(part[2], ":") + 1) : ""
       waiver_text[count] = entry
     }
   }
   /^#/ { print; next }
   {
     key = $0
-    if (!match(key, /\001f\002[^\001\047]*/) || !match(key, /\001t\002[^\001\047]*/)) next
-    kind = substr(key, RSTART + 3, RLENGTH - 3)
-    if (kind != "line" && kind != "branch") next
-    match(key, /\001f\002[^\001\047]*/)
-    file = substr(key, RSTART + 3, RLENGTH - 3)
-    if (file !~ /^rtl\//) next
-
-    gsub(/\001h\002[^\001\047]*/, "", key)
-    if (match(key, /\001page\002[^\001\047]*/)) {
-      page = substr(key, RSTART, RLENGTH)
-      cut = index(page, "__")
-      if (cut > 0) key = substr(key, 1, RSTART - 1) substr(page, 1, cut - 1) substr(key, RSTART + RLENGTH)
-    }
-
-    match(key, /\001l\002[0-9]+/)
-    line = substr(key, RSTART + 3, RLENGTH - 3) + 0
-    arm = ""
-    if (match(key, /\001o\002[^\001\047]*/)) arm = substr(key, RSTART + 3, RLENGTH - 3)
+    type = field("t")
+    file = field("f")
+    line = field("l") + 0
+    arm = field("o")
+    page = field("page")
+    rtl = type == "line" || type == "branch"
+    if (type == "" || file == "" || rtl && file !~ /^rtl\//) next
+    if (index(page, "__") > 0) sub(/\001page\002[^\001\047]*/, "\001page\002" substr(page, 1, index(page, "__") - 1), key)
+    name = rtl ? file : "cover"
+    gsub(/^.*\/|\.sv$/, "", name)
+    sub(/\001h\002[^\001\047]*/, "\001h\002" name, key)
     point = substr(key, 1, length(key) - length($NF))
-    for (waiver = 1; waiver <= count; waiver++) {
+    for (waiver = 1; rtl && waiver <= count; waiver++) {
       if (waiver_file[waiver] == file && line >= waiver_first[waiver] && line <= waiver_last[waiver] &&
           (waiver_arm[waiver] == "" || waiver_arm[waiver] == arm)) {
         if (!((waiver, point) in excluded)) waiver_hits[waiver]++
@@ -113,89 +102,52 @@ awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
     }
     exit bad
   }
-' "$report/merged.dat" > "$report/rtl_points.dat" || fail "exclusions in $exclusions do not apply"
+' "$report/merged.dat" > "$report/points.dat" || fail "exclusions in $exclusions do not apply"
 
-verilator_coverage --write "$report/rtl.dat" "$report/rtl_points.dat" > "$report/merge.log" 2>&1 ||
-  fail "verilator_coverage could not merge the rtl points, see $report/merge.log"
-
+verilator_coverage --write "$report/counted.dat" "$report/points.dat" > "$report/merge.log" 2>&1 ||
+  fail "verilator_coverage could not merge the points, see $report/merge.log"
 verilator_coverage --annotate "$report/annotated" --annotate-min 1 --annotate-all \
-  "$report/rtl.dat" > "$report/annotate.log" 2>&1 ||
+  "$report/counted.dat" > "$report/annotate.log" 2>&1 ||
   fail "verilator_coverage could not annotate, see $report/annotate.log"
+verilator_coverage --report summary,hier "$report/counted.dat" > "$report/summary.txt" 2>&1 ||
+  fail "verilator_coverage could not report, see $report/summary.txt"
 
-# cover points by checker module and label, summed over instances and runs
-cover_points_of() {
-  awk '
-    /^#/ || !match($0, /\001t\002[^\001\047]*/) { next }
-    {
-      kind = substr($0, RSTART + 3, RLENGTH - 3)
-      if (kind == "line" || kind == "branch") next
-      module = ""
-      if (match($0, /\001page\002[^\001\047]*/)) module = substr($0, RSTART + 6, RLENGTH - 6)
-      sub(/^v_[a-z]*\//, "", module)
-      cut = index(module, "__")
-      if (cut > 0) module = substr(module, 1, cut - 1)
-      label = ""
-      if (match($0, /\001o\002[^\001\047]*/)) label = substr($0, RSTART + 3, RLENGTH - 3)
-      count[module "." label] += $NF
-    }
-    END { for (name in count) print name, count[name] }' "$1" | sort
-}
-
-cover_points_of "$report/merged.dat" > "$report/cover_points.txt"
-for name in "$@"; do
-  [ -s "$test_dir/$name.dat" ] || continue
-  cover_points_of "$test_dir/$name.dat" | awk -v run="$name" '$2 > 0 { print $1, run }'
-done > "$report/cover_runs.txt"
-
-# hit and total of a type from verilator_coverage --report summary
-summary_of() {
-  verilator_coverage --report summary "$1" 2> /dev/null | awk -v kind="$2" '
-    $1 == kind && match($0, /\( *[0-9]+\/ *[0-9]+\)/) {
-      split(substr($0, RSTART + 1, RLENGTH - 2), value, "/")
-      print value[1] + 0, value[2] + 0
-      found = 1
-    }
-    END { exit !found }'
-}
+# hit and total of each type, for all points and for each file
+declare -A hit total
+while read -r name type count all; do
+  hit[$name $type]=$count
+  total[$name $type]=$all
+done < <(awk '
+  /^Coverage Summary:/ { name = "all"; next }
+  /^Hierarchy Coverage Summary:/ { name = ""; next }
+  /^Design Unit Coverage Summary:/ { exit }
+  /^  [^ ]/ && name != "all" { name = $1; next }
+  name != "" && match($0, /\( *[0-9]+\/ *[0-9]+\)/) {
+    split(substr($0, RSTART + 1, RLENGTH - 2), value, "/")
+    print name, $1, value[1] + 0, value[2] + 0
+  }' "$report/summary.txt")
+[ "${total[all line]:-0}" -gt 0 ] && [ "${total[all branch]:-0}" -gt 0 ] ||
+  fail "no rtl line or branch points in $report/summary.txt"
+grep -q '^Hierarchy Coverage Summary:' "$report/summary.txt" || fail "no hierarchy report in $report/summary.txt"
 
 # percentages are cut, not rounded, so that 89.96 is never shown as 90.0
-percent() {
-  awk -v hit="$1" -v total="$2" 'BEGIN { if (total == 0) print "-"; else printf "%.1f%%", int(1000 * hit / total) / 10 }'
-}
-
-# lines of the unhit points
-uncovered_of() {
-  awk '$NF == 0 && match($0, /\001l\002[0-9]+/) { print substr($0, RSTART + 3, RLENGTH - 3) }' "$1" |
-    sort -nu | head -n 8 | paste -sd ' ' -
+column() {
+  awk -v hit="${hit[$1 $2]:-0}" -v total="${total[$1 $2]:-0}" 'BEGIN {
+    printf "%7s %10s", total == 0 ? "-" : sprintf("%.1f%%", int(1000 * hit / total) / 10), "(" hit "/" total ")" }'
 }
 
 printf '%-26s %18s %18s  %s\n' file lines branches "first uncovered lines"
 while read -r source; do
-  name=$(basename "$source")
-  awk -v file="$source" '/^#/ || index($0, "\001f\002" file "\001") { print }' \
-    "$report/rtl.dat" > "$report/files/$name.dat"
-  if ! grep -q "^C " "$report/files/$name.dat"; then
-    printf '%-26s %18s %18s\n' "$name" "no points" ""
+  name=$(basename "$source" .sv)
+  if [ -z "${total[$name line]:-}${total[$name branch]:-}" ]; then
+    printf '%-26s %18s %18s\n' "$name.sv" "no points" ""
     continue
   fi
-  lines=$(summary_of "$report/files/$name.dat" line) || fail "no line summary for $source"
-  branches=$(summary_of "$report/files/$name.dat" branch) || fail "no branch summary for $source"
-  read -r line_hit line_total <<< "$lines"
-  read -r branch_hit branch_total <<< "$branches"
-  uncovered=$(uncovered_of "$report/files/$name.dat")
-  printf '%-26s %7s %10s %7s %10s  %s\n' "$name" \
-    "$(percent "$line_hit" "$line_total")" "($line_hit/$line_total)" \
-    "$(percent "$branch_hit" "$branch_total")" "($branch_hit/$branch_total)" "$uncovered"
+  uncovered=$(awk 'FNR > 1 && /^[%~]/ && ++count <= 8 { print FNR - 1 }' "$report/annotated/$name.sv" | paste -sd ' ' -) ||
+    fail "no annotated $name.sv in $report/annotated"
+  printf '%-26s %s %s  %s\n' "$name.sv" "$(column "$name" line)" "$(column "$name" branch)" "$uncovered"
 done < <(grep -h '^rtl/.*\.sv$' rtl/gzws_r.f rtl/gzws_c.f | sort -u)
-
-lines=$(summary_of "$report/rtl.dat" line) || fail "no line summary"
-branches=$(summary_of "$report/rtl.dat" branch) || fail "no branch summary"
-read -r line_hit line_total <<< "$lines"
-read -r branch_hit branch_total <<< "$branches"
-[ "$line_total" -gt 0 ] && [ "$branch_total" -gt 0 ] || fail "no rtl points in the data"
-printf '%-26s %7s %10s %7s %10s\n' total \
-  "$(percent "$line_hit" "$line_total")" "($line_hit/$line_total)" \
-  "$(percent "$branch_hit" "$branch_total")" "($branch_hit/$branch_total)"
+printf '%-26s %s %s\n' total "$(column all line)" "$(column all branch)"
 
 echo
 if [ -s "$report/excluded.txt" ]; then
@@ -209,38 +161,44 @@ echo "lines count the statement blocks of procedural code, so a continuous assig
 echo "branches count the if, else, case and ?: arms, the ?: of continuous assignments included"
 echo
 
-echo "cover points, with the hit count and the first runs that hit each:"
-awk -v runs="$report/cover_runs.txt" '
-  BEGIN {
-    while ((getline entry < runs) > 0) {
-      split(entry, part, " ")
-      hits[part[1]]++
-      if (hits[part[1]] <= 3) list[part[1]] = list[part[1]] (hits[part[1]] > 1 ? " " : "") part[2]
+# cover points by checker module and label, with the first runs that hit each
+awk -v prefix="$test_dir/" '
+  FNR == 1 {
+    run = substr(FILENAME, length(prefix) + 1)
+    sub(/\.dat$/, "", run)
+  }
+  match($0, /\001page\002v_user\/[^\001\047]*/) {
+    name = substr($0, RSTART + 13, RLENGTH - 13)
+    if (index(name, "__") > 0) name = substr(name, 1, index(name, "__") - 1)
+    name = name "." (match($0, /\001o\002[^\001\047]*/) ? substr($0, RSTART + 3, RLENGTH - 3) : "")
+    count[name] += $NF
+    if ($NF > 0 && !((name, run) in seen)) {
+      seen[name, run] = 1
+      if (++runs[name] <= 3) list[name] = list[name] (runs[name] > 1 ? " " : "") run
     }
   }
-  {
-    more = hits[$1] > 3 ? sprintf(" and %d more", hits[$1] - 3) : ""
-    printf "  %-50s %9d  %s%s\n", $1, $2, list[$1], more
-  }' "$report/cover_points.txt"
-cover_total=$(wc -l < "$report/cover_points.txt")
-cover_hit=$(awk '$2 > 0' "$report/cover_points.txt" | wc -l)
-if [ "$cover_hit" -lt "$cover_total" ]; then
+  END {
+    for (name in count) print name, count[name], list[name] (runs[name] > 3 ? " and " runs[name] - 3 " more" : "")
+  }' "${data[@]}" | sort > "$report/cover_points.txt"
+echo "cover points, with the hit count and the first runs that hit each:"
+awk '{ printf "  %-50s %9d  %s\n", $1, $2, substr($0, length($1 " " $2 " ") + 1) }' "$report/cover_points.txt"
+if [ "${hit[all user]:-0}" -lt "${total[all user]:-0}" ]; then
   echo "cover points missed:"
   awk '$2 == 0 { print "  " $1 }' "$report/cover_points.txt"
 fi
 echo
 
+# a figure below its target fails the report
+status=0
 figure() {
-  awk -v name="$1" -v hit="$2" -v total="$3" -v target="$target" 'BEGIN {
-    printf "FIGURE %s=%.1f%% target=%d%% %s\n", name, int(1000 * hit / total) / 10, target,
-      (100 * hit >= target * total ? "MET" : "MISSED")
-  }'
+  awk -v name="$1" -v hit="${hit[all $2]:-0}" -v total="${total[all $2]:-0}" -v target="$3" 'BEGIN {
+    met = total > 0 && (target == "all" ? hit == total : 100 * hit >= target * total)
+    if (target == "all") printf "FIGURE %s=%d/%d target=all %s\n", name, hit, total, met ? "MET" : "MISSED"
+    else printf "FIGURE %s=%.1f%% target=%d%% %s\n", name, int(1000 * hit / total) / 10, target, met ? "MET" : "MISSED"
+    exit !met
+  }' || status=1
 }
-figure coverage_lines "$line_hit" "$line_total"
-figure coverage_branches "$branch_hit" "$branch_total"
-
-if [ "$cover_total" -gt 0 ] && [ "$cover_hit" -eq "$cover_total" ]; then
-  echo "FIGURE cover_points=$cover_hit/$cover_total target=all MET"
-else
-  echo "FIGURE cover_points=$cover_hit/$cover_total target=all MISSED"
-fi
+figure coverage_lines line "$target"
+figure coverage_branches branch "$target"
+figure cover_points user all
+exit $status
