@@ -89,7 +89,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  || { echo "elab failed for build $*, see build/elab/$*.log"; exit 1; }
 
 # Testbench binaries, one per unit testbench and build and one per shipped build. They
-# carry line and user coverage, so every test run also leaves its coverage data.
+# carry line and user coverage, so every test run also leaves its coverage data. The
+# builds of dv/tests/builds.list and perf-groups leave coverage out, because no merge
+# reads their runs.
 $(foreach unit,$(UNIT_NAMES),$(eval \
   build/sim/unit-$(unit)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) r))
@@ -103,8 +105,8 @@ build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 
 $(foreach build,$(NAMED_BUILDS),$(eval \
   $(call sim_dir,$(build))/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh dv/tests/builds.list ; \
-	@SIM_DEFINES="$(call build_defines,$(build))" SIM_NAME=$(build) SIM_JOBS=$(SIM_JOBS) \
-	  scripts/sim_build.sh top $(call build_base,$(build))))
+	@SIM_DEFINES="$(call build_defines,$(build))" SIM_NAME=$(build) SIM_COVERAGE=0 \
+	  SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $(call build_base,$(build))))
 
 # A result is only remade when its binary changes, so coverage reuses the runs of test.
 $(foreach unit,$(UNIT_TESTS),$(eval \
@@ -177,8 +179,8 @@ GROUP_KERNELS := perf_issue_full perf_issue_row perf_issue_scattered perf_group_
 perf-groups:
 	@set -e; for size in $(GROUP_SIZES); do \
 	  echo "build C, fetch groups of $$size"; \
-	  SIM_DEFINES=+define+GZWS_GROUP_SIZE=$$size SIM_NAME=g$$size SIM_JOBS=$(SIM_JOBS) \
-	    scripts/sim_build.sh top c; \
+	  SIM_DEFINES=+define+GZWS_GROUP_SIZE=$$size SIM_NAME=g$$size SIM_COVERAGE=0 \
+	    SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top c; \
 	done
 	@status=0; for size in $(GROUP_SIZES); do \
 	  for kernel in $(GROUP_KERNELS); do \

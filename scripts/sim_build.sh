@@ -80,12 +80,16 @@ if command -v ccache > /dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 fi
 
+# SIM_COVERAGE=0 leaves the coverage points out, for a binary whose runs no merge reads
+coverage=(--coverage-line --coverage-user)
+[ "${SIM_COVERAGE:-1}" = 0 ] && coverage=()
+
 # the generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
 # compiled without optimization, which builds in minutes and still runs the suite quickly
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
   -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --top-module "$top" --Mdir "$out" -o sim --coverage-line --coverage-user \
+  --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo ok > "$out/built"
 else
