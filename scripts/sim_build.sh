@@ -84,10 +84,12 @@ fi
 coverage=(--coverage-line --coverage-user)
 [ "${SIM_COVERAGE:-1}" = 0 ] && coverage=()
 
-# the generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
-# compiled without optimization, which builds in minutes and still runs the suite quickly
+# The generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
+# compiled without optimization, which builds in minutes and still runs the suite quickly.
+# Procedural loops are kept as loops, because unrolling them makes nearly three times as
+# much C++ to compile, for runs that are at most about a sixth faster.
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
-  --x-assign unique --x-initial unique --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
+  --x-assign unique --x-initial unique --unroll-count 1 --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
   -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
