@@ -86,8 +86,10 @@ coverage=(--coverage-line --coverage-user)
 
 # The generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
 # compiled without optimization, which builds in minutes and still runs the suite quickly.
-# Procedural loops are kept as loops, because unrolling them makes nearly three times as
-# much C++ to compile, for runs that are at most about a sixth faster.
+# Procedural loops are kept as loops. Unrolled, they make three times as much C++ for the
+# top-level testbench and ten times as much for the operand testbench, which every build
+# and mutant compiles, while the unrolled runs are up to a sixth faster at the top level
+# and more than twice as fast in the operand testbench.
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --unroll-count 1 --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
   -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
