@@ -88,11 +88,15 @@ coverage=(--coverage-line --coverage-user)
 # compiled without optimization, which builds in minutes and still runs the suite quickly.
 # Procedural loops are kept as loops. Unrolled, they make three times as much C++ for the
 # top-level testbench and ten times as much for the operand testbench, which every build
-# and mutant compiles, while the unrolled runs are up to a sixth faster at the top level
-# and more than twice as fast in the operand testbench.
+# and mutant compiles, while the unrolled runs are up to a sixth faster at the top level.
+# A unit testbench is compiled at -O1, because its kept loops run four times slower at
+# -O0 (the operand testbench builds in 178 s and runs in 26 s at -O1, 140 s and 165 s at
+# -O0, of processor time).
+opt_fast=-O0
+[ "$kind" = unit ] && opt_fast=-O1
 if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --unroll-count 1 --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
-  -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:-$opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo ok > "$out/built"
