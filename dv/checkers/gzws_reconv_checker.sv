@@ -34,7 +34,11 @@ module gzws_reconv_checker
     input instr_t         [NUM_WARPS-1:0]              ibuf_head_instr,
     input mask_t                                       taken_q                      [NUM_WARPS],
     input logic           [NUM_WARPS-1:0]              barrier_release,
-    input warp_t          [NUM_WARPS-1:0]              workgroup_q
+    input warp_t          [NUM_WARPS-1:0]              workgroup_q,
+    input logic           [NUM_WARPS-1:0]              ram_grant,
+    input logic           [NUM_WARPS-1:0]              ram_request_write,
+    input logic                                        pop_return_valid,
+    input warp_t                                       pop_return_warp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -149,6 +153,40 @@ module gzws_reconv_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         reconv_warp_live[w] == (state_q[w] != StateIdle));
   end
+
+  // stack reads return three cycles after their grant
+  localparam int STACK_READ_STAGES = 3;
+
+  logic                          stack_read_grant;
+  warp_t                         stack_read_warp;
+  logic  [STACK_READ_STAGES-1:0] stack_read_q;
+  warp_t [STACK_READ_STAGES-1:0] stack_read_warp_q;
+
+  always_comb begin
+    stack_read_grant = 1'b0;
+    stack_read_warp  = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (ram_grant[w] && !ram_request_write[w]) begin
+        stack_read_grant = 1'b1;
+        stack_read_warp  = warp_t'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stack_read_q      <= '0;
+      stack_read_warp_q <= '0;
+    end else begin
+      stack_read_q      <= {stack_read_q[STACK_READ_STAGES-2:0], stack_read_grant};
+      stack_read_warp_q <= {stack_read_warp_q[STACK_READ_STAGES-2:0], stack_read_warp};
+    end
+  end
+
+  stack_read_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_return_valid == stack_read_q[STACK_READ_STAGES-1] &&
+      (!pop_return_valid || pop_return_warp == stack_read_warp_q[STACK_READ_STAGES-1]));
 
   // completed warps per workgroup, as the barrier counts them
   logic [NUM_WARPS-1:0][WG_SIZE_W-1:0] group_size_q;
