@@ -1956,10 +1956,99 @@ M021 now stands at two lines of ``gzws_reconv.sv``, so it was moved by hand to
 the one in the warp state machine, where it was drawn. The moved rows were run
 again on the changed files: M020 and M021 are caught by the reconvergence
 checker's stack-depth assertion, M027 by ``a_starving_after_limit`` and M029
-by ``a_group_move_reason``, and M028 was proved equivalent again. The new
-files have no rows yet.
+by ``a_group_move_reason``, and M028 was proved equivalent again.
 
-Three survivors of the first 30 rows are resolved without a killing test.
+Rows M038 to M049 come from one later draw,
+``scripts/mutants_draw.sh --since 7293bd0 49``, over the lines of every unit
+added or changed since the draw of M031 to M037. Each next line is taken from
+the file with the fewest rows, so the twelve rows fall on the four new files
+and on the stack, and none on the scheduler, the instruction buffer or the
+write slots, which already held three or four rows each. Six of the twelve are
+control logic, and the table then holds 25 control rows of 49. The test column
+was chosen from the coverage data of the reconvergence testbench,
+``random_mixed`` and ``sched_ctrl_full_queue`` at seeds 57 and 58, the runs
+present on the tree at the draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Caught by
+   * - M038
+     - taken bits set for every thread outside the record
+     - ``random_mixed``
+     - not yet decided on ``random_mixed``
+   * - M039
+     - the branch record stage set valid by reset
+     - ``reconv``
+     - ``merge_stage_pending``
+   * - M040
+     - the warp of each trap record given to the next warp's record
+     - ``reconv``
+     - the trap compare against the model
+   * - M041
+     - the workgroup of a started warp stored for the next warp
+     - ``reconv``
+     - the completion compare against the model
+   * - M042
+     - a warp's trap recorded from the next warp's trap
+     - ``reconv``
+     - the trap compare against the model
+   * - M043
+     - the warp of each stack access given to the next warp's access
+     - ``reconv``
+     - the testbench's hang check, a warp still busy at the cycle limit
+   * - M044
+     - the stack read stage set valid by reset
+     - ``reconv``
+     - ``stack_read_return``
+   * - M045
+     - the output of every round-robin pick set valid by reset
+     - ``reconv``
+     - ``done_once``
+   * - M046
+     - the payload register of every round-robin pick set to ones at reset
+     - ``reconv``
+     - survives, waived
+   * - M047
+     - the payload of the next requester registered for the granted one
+     - ``reconv``
+     - ``a_pick_payload``
+   * - M048
+     - the sub-warp count of variant C used in variant R
+     - ``reconv``
+     - the sub-warp count compare against the model
+   * - M049
+     - a row counted when it is not full instead of when it is not empty
+     - ``reconv``
+     - the sub-warp count compare against the model
+
+M044 first survived the reconvergence testbench. A stack read stage set by
+reset returns a read in the second cycle after reset, and no warp waits for a
+pop then, so nothing in the unit changes. The reconvergence checker now
+asserts, as ``stack_read_return``, that a stack read returns to its warp
+exactly three cycles after its grant, as the design states, and M044 is
+killed by that assertion. M046 is waived (see below). M038 reports tens of
+thousands of mismatches on the reconvergence testbench, but the testbench runs
+each of its programs to the cycle limit and did not finish within the
+wall-clock limit of 1800 s, which counts as no kill, so its row names
+``random_mixed``.
+
+The rows whose lines moved since the previous draw were run again on the
+changed files. M009 is caught by ``a_credits_bounded``, M010 by
+``a_entries_in_order``, M011 by ``a_alloc_fields`` of the former checker, M020
+and M021 by ``depth_in_range``, M027 by ``a_starving_after_limit``, M029 by
+``a_overdue_matches`` and M032 by the writeback checker, and M026 was proved
+equivalent again. M031 ran into the wall-clock limit of 1800 s on
+``perf_issue_full-c`` before its cycle watchdog fired, because the machine
+was shared with a layout run and other builds and the simulation had three
+minutes of processor time in its first 22 minutes, so that run did not decide
+it. The rerun of M028 had not finished when this was written.
+
+Three survivors of the first 30 rows and one of the later rows are resolved
+without a killing test.
 
 .. list-table::
    :header-rows: 1
@@ -1979,6 +2068,10 @@ Three survivors of the first 30 rows are resolved without a killing test.
      - the completion arbiter of the reconvergence unit stops rotating
      - waived while its line existed, because the interface gives no order
        between the completions of different warps; now gone
+   * - M046
+     - the payload register of ``gzws_rr_pick`` set to ones at reset
+     - waived, because the payload is read only with its valid, which stays
+       low from reset to the first grant, so the reset value is never seen
 
 The proof of M028 first runs ``opt -full`` and ``opt_dff -sat`` on both
 designs. In the mutant the active-group register is reset to every warp and
