@@ -1979,7 +1979,8 @@ present on the tree at the draw.
    * - M038
      - taken bits set for every thread outside the record
      - ``random_mixed``
-     - not yet decided on ``random_mixed``
+     - the dispatch compare against the model, a sub-warp that matches no
+       expected sub-warp
    * - M039
      - the branch record stage set valid by reset
      - ``reconv``
@@ -2034,7 +2035,7 @@ killed by that assertion. M046 is waived (see below). M038 reports tens of
 thousands of mismatches on the reconvergence testbench, but the testbench runs
 each of its programs to the cycle limit and did not finish within the
 wall-clock limit of 1800 s, which counts as no kill, so its row names
-``random_mixed``.
+``random_mixed``, where it is killed.
 
 The rows whose lines moved since the previous draw were run again on the
 changed files. M009 is caught by ``a_credits_bounded``, M010 by
@@ -2045,7 +2046,9 @@ equivalent again. M031 ran into the wall-clock limit of 1800 s on
 ``perf_issue_full-c`` before its cycle watchdog fired, because the machine
 was shared with a layout run and other builds and the simulation had three
 minutes of processor time in its first 22 minutes, so that run did not decide
-it. The rerun of M028 had not finished when this was written.
+it. The build of M028 was ended by the kernel's out-of-memory killer during
+compilation, which is no outcome of the mutant, so M028 was not decided in
+that run either.
 
 Three survivors of the first 30 rows and one of the later rows are resolved
 without a killing test.
