@@ -1471,13 +1471,85 @@ run are given in the README.
 Rows whose text has left its file are marked gone and are not run: M012 and
 M033, and M022 to M025, whose lines moved into ``gzws_rr_pick``,
 ``gzws_reconv_report``, ``gzws_reconv_merge`` and a changed
-``gzws_reconv_stack`` when the reconvergence unit was split. Those modules have
-no rows of their own. The text of M021 stands at two lines of
-``gzws_reconv.sv``, and the row was moved by hand to the one in the warp state
-machine, where it was drawn.
+``gzws_reconv_stack`` when the reconvergence unit was split. The text of M021
+stands at two lines of ``gzws_reconv.sv``, and the row was moved by hand to the
+one in the warp state machine, where it was drawn.
 
-Two survivors of the first 30 rows are proved equivalent by eqy on build R
-(``dv/mutants/eqy``), and none is waived.
+Rows M038 to M049 come from the draw
+``scripts/mutants_draw.sh --since 7293bd0 49`` over the lines of every unit
+added or changed since the draw of M031 to M037. Each next line is taken from
+the file with the fewest rows, so the twelve rows fall on the four files split
+out of the reconvergence unit and on its stack, and none on the scheduler, the
+instruction buffer or the write slots, which already held three or four rows
+each. Six of the twelve are control logic, and the table holds 25 control rows
+of 49. The test column was chosen from the coverage data of the runs present at
+the draw (the reconvergence testbench, ``random_mixed`` and
+``sched_ctrl_full_queue``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Caught by
+   * - M038
+     - taken bits set for every thread outside the record
+     - ``random_mixed``
+     - the dispatch compare against the model, a sub-warp that matches no
+       expected sub-warp
+   * - M039
+     - the branch record stage set valid by reset
+     - ``reconv``
+     - ``merge_stage_pending``
+   * - M040
+     - the warp of each trap record given to the next warp's record
+     - ``reconv``
+     - the trap compare against the model
+   * - M041
+     - the workgroup of a started warp stored for the next warp
+     - ``reconv``
+     - the completion compare against the model
+   * - M042
+     - a warp's trap recorded from the next warp's trap
+     - ``reconv``
+     - the trap compare against the model
+   * - M043
+     - the warp of each stack access given to the next warp's access
+     - ``reconv``
+     - the testbench's hang check, a warp still busy at the cycle limit
+   * - M044
+     - the stack read stage set valid by reset
+     - ``reconv``
+     - ``stack_read_return``
+   * - M045
+     - the output of every round-robin pick set valid by reset
+     - ``reconv``
+     - ``done_once``
+   * - M046
+     - the payload register of every round-robin pick set to ones at reset
+     - ``reconv``
+     - survives, waived
+   * - M047
+     - the payload of the next requester registered for the granted one
+     - ``reconv``
+     - ``a_pick_payload``
+   * - M048
+     - the sub-warp count of variant C used in variant R
+     - ``reconv``
+     - the sub-warp count compare against the model
+   * - M049
+     - a row counted when it is not full instead of when it is not empty
+     - ``reconv``
+     - the sub-warp count compare against the model
+
+M038 names ``random_mixed`` rather than the reconvergence testbench, which
+runs each of its programs to its cycle limit and with this fault takes longer
+than the wall-clock limit. M044 is caught by ``stack_read_return`` of the
+reconvergence checker, which asserts that a stack read returns to its warp
+exactly three cycles after its grant, as :doc:`design` states.
+
+The rows below are resolved without a killing test.
 
 .. list-table::
    :header-rows: 1
@@ -1493,6 +1565,14 @@ Two survivors of the first 30 rows are proved equivalent by eqy on build R
      - the fetch-group logic elaborated on build R, which has one group
      - proved equivalent by eqy on build R; build C has four groups and
        elaborates the same logic either way
+   * - M023
+     - the completion arbiter of the reconvergence unit stops rotating
+     - waived while its line existed, because the interface gives no order
+       between the completions of different warps; now gone
+   * - M046
+     - the payload register of ``gzws_rr_pick`` set to ones at reset
+     - waived, because the payload is read only with its valid, which stays
+       low from reset to the first grant, so the reset value is never seen
 
 The proof of M028 first runs ``opt -full`` and ``opt_dff -sat`` on both
 designs. In the mutant the active-group register is reset to every warp and
