@@ -10,7 +10,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 WAIVERS := rtl/gzws_lint.vlt
-RTL_FILES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
+RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt)
 # only the compiled testbench sources; kernels, lists and exclusions are read at run time
 DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
 
@@ -281,7 +281,7 @@ GATE_SEED ?= 1
 
 # The flow follows the source files but not the defines, so a change of the sizes or of a
 # file list synthesizes the netlist afresh.
-$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/gzws_layout.f syn/config.mk syn/gzws_ram_1rw.sv
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) syn/gzws_layout.f syn/config.mk syn/gzws_ram_1rw.sv
 	@$(PNR_MAKE) clean_synth
 	@$(PNR_MAKE) synth
 

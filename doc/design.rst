@@ -117,7 +117,8 @@ Units
    * - ``gzws_top``
      - wiring only
    * - ``gzws_pkg``
-     - parameters, enums, records, register-bank mapping
+     - fixed sizes, enums, records of the units not yet parameterized,
+       register-bank mapping
    * - ``gzws_launch``
      - launch port, slot reservation per workgroup, initial register writes, warp start
    * - ``gzws_ibuf``
@@ -146,6 +147,44 @@ Units
 
 Assertions sit in bound checker modules (``gzws_<unit>_checker`` in
 ``dv/checkers``).
+
+Parameters
+----------
+
+The sizes and the variant are parameters of ``gzws_top``, listed in
+:doc:`interface`, and the top passes each unit the ones it uses, by name. A
+unit parameter has no default, so an instance that leaves one out fails to
+elaborate instead of taking the values of another build.
+
+The records whose widths follow the sizes are declared once, in
+``rtl/gzws_types.svh``, as local type parameters together with the widths they
+need. A module that takes ``NUM_WARPS``, ``WARP_WIDTH``, ``NUM_LANES`` and
+``NUM_REGS`` includes the header as the last entry of its parameter list, so
+its ports can use the records. Units, checkers, formal harnesses and testbenches
+all get the records in this way. Two modules of one configuration therefore
+hold equal but distinct types, and because every record is packed their ports
+connect bit for bit. A width that a checker needs beyond the header (such as the
+scoreboard's ``OUTSTANDING_W``) is passed in its bind.
+
+Two other forms were built on a small unit with its bound checker and run
+through Verilator 5.052 (lint and ``--binary``), slang and Yosys
+(``read_slang``), and were not taken:
+
+* Records derived once in the top and passed down as type parameters. slang
+  rejects a type parameter given in a ``bind`` when the type cannot also be
+  named in the scope of the ``bind`` statement, so a bound checker cannot take
+  the records of its unit, and the formal runs read the checkers through
+  ``read_slang``. Verilator accepts it.
+* Records declared in a parameterized class of ``gzws_pkg`` and named through
+  a specialization. All three tools take the types in ports, but Verilator
+  stops with an internal error when a width is taken from such a type in a
+  constant expression (``$bits`` of a record as a payload width, or a width
+  declared in the class).
+
+While units are being converted, ``gzws_pkg`` keeps its sizes and records for
+the units that still read them, the top passes the package values to the
+converted units, and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN`` in
+the converted units, whose parameters hide the package names.
 
 Scheduler
 ---------

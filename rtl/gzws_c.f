@@ -1,6 +1,7 @@
 +define+GZWS_VARIANT=1
 +define+GZWS_NUM_COLLECTORS=8
 +define+GZWS_GROUP_SIZE=4
++incdir+rtl
 rtl/gzws_pkg.sv
 rtl/gzws_ram_1rw.sv
 rtl/gzws_rr_arbiter.sv

@@ -2,3 +2,9 @@
 
 // the package also serves the testbench and both builds, so a parameter one build leaves unused is expected
 lint_off -rule UNUSEDPARAM -file "*/gzws_pkg.sv"
+
+// the package still declares the sizes for the units that read them from it, so the size
+// parameters and the widths of gzws_types.svh hide those names in the units that take them
+lint_off -rule VARHIDDEN -file "*/gzws_types.svh"
+lint_off -rule VARHIDDEN -file "*/gzws_scoreboard.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scoreboard_checker.sv"

@@ -1,6 +1,14 @@
 module gzws_scoreboard
   import gzws_pkg::*;
-(
+#(
+    parameter  int NUM_WARPS,
+    parameter  int WARP_WIDTH,
+    parameter  int NUM_LANES,
+    parameter  int NUM_COLLECTORS,
+    parameter  int NUM_REGS,
+    localparam int OPERAND_READS  = NUM_COLLECTORS * NUM_SOURCES,
+    `include "gzws_types.svh"
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic         [     NUM_WARPS-1:0] ibuf_head_valid,
@@ -28,6 +36,9 @@ module gzws_scoreboard
 
   localparam int UNREAD_READS = FORMER_READS + OPERAND_READS;
   localparam int RELEASE_COUNT_W = $clog2(NUM_EXEC_UNITS + 1);
+  localparam int OUTSTANDING_W = $clog2(
+      FORMER_QUEUE_DEPTH * ROWS + LSU_CREDITS + 3 * ALU_CREDITS + 1
+  );
 
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 

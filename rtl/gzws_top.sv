@@ -171,7 +171,13 @@ module gzws_top
       .sched_csr_idle               (sched_csr_idle)
   );
 
-  gzws_scoreboard u_scoreboard (
+  gzws_scoreboard #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS)
+  ) u_scoreboard (
       .clk                               (clk),
       .rst_n                             (rst_n),
       .ibuf_head_valid                   (ibuf_head_valid),

@@ -57,7 +57,7 @@ mapfile -t sources < <(grep -v '^rtl/' "$out/sources.txt" 2> /dev/null)
 
 # checkers of the units in the build
 if [ "$kind" = unit ]; then
-  mapfile -t units < <(grep '^rtl/' "$out/sources.txt" 2> /dev/null | grep -v '/gzws_pkg.sv$')
+  mapfile -t units < <(grep '^rtl/.*\.sv$' "$out/sources.txt" 2> /dev/null | grep -v '/gzws_pkg.sv$')
   rtl=(rtl/gzws_pkg.sv "${units[@]}" -y rtl +libext+.sv)
 else
   mapfile -t units < <(grep '^rtl/.*\.sv$' "$file_list")

@@ -17,6 +17,11 @@ GZWS_SIZE_ITEMS := $(if $(filter layout,$(GZWS_SIZE)),$(shell cat $(SYN_DIR)/gzw
 export VERILOG_FILES = $(addprefix $(GZWS_ROOT)/,$(filter-out rtl/gzws_ram_1rw.sv,$(filter %.sv,$(GZWS_FILE_LIST_ITEMS)))) \
 	$(SYN_DIR)/gzws_ram_1rw.sv
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
+
+# the same sizes as parameters of the top module, for a unit that takes them as parameters
+# and is laid out alone; slang ignores a parameter that the top module does not have
+GZWS_SIZE_DEFINES = $(patsubst +define+GZWS_%,%,$(filter +define+GZWS_%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(filter-out VARIANT=%,$(GZWS_SIZE_DEFINES)))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -1,6 +1,13 @@
 module gzws_scoreboard_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int OUTSTANDING_W,
+    `include "gzws_types.svh"
+) (
     input logic clk,
     input logic rst_n,
     // the checker looks at a few fields of each record
@@ -142,4 +149,10 @@ module gzws_scoreboard_checker
 
 endmodule
 
-bind gzws_scoreboard gzws_scoreboard_checker u_scoreboard_checker (.*);
+bind gzws_scoreboard gzws_scoreboard_checker #(
+    .NUM_WARPS    (NUM_WARPS),
+    .WARP_WIDTH   (WARP_WIDTH),
+    .NUM_LANES    (NUM_LANES),
+    .NUM_REGS     (NUM_REGS),
+    .OUTSTANDING_W(OUTSTANDING_W)
+) u_scoreboard_checker (.*);

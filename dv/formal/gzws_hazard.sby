@@ -27,6 +27,7 @@ dv/formal/sizes.f
 rtl/gzws_pkg.sv
 rtl/gzws_rr_arbiter.sv
 rtl/gzws_scheduler.sv
+rtl/gzws_types.svh
 rtl/gzws_scoreboard.sv
 rtl/gzws_former.sv
 dv/checkers/gzws_top_formal_checker.sv

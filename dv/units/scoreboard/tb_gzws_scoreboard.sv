@@ -27,7 +27,13 @@ module tb_gzws_scoreboard;
   logic         [     NUM_WARPS-1:0] scoreboard_warp_drained;
   logic         [     NUM_WARPS-1:0] scoreboard_writeback_owed;
 
-  gzws_scoreboard u_dut (
+  gzws_scoreboard #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS)
+  ) u_dut (
       .clk                               (clk),
       .rst_n                             (rst_n),
       .ibuf_head_valid                   (ibuf_head_valid),
