@@ -50,6 +50,49 @@ package gzws_pkg;
   localparam int GROUP_SIZE = `GZWS_GROUP_SIZE;
   localparam variant_e VARIANT = variant_e'(`GZWS_VARIANT);
 
+  // parameter values of the shipped builds
+  typedef struct packed {
+    int       num_warps;
+    int       warp_width;
+    int       num_lanes;
+    int       num_banks;
+    int       num_collectors;
+    int       num_regs;
+    int       stack_depth;
+    int       group_size;
+    variant_e variant;
+    int       group_wait_limit;
+    int       credit_wait_limit;
+  } build_config_t;
+
+  localparam build_config_t BUILD_R = '{
+      num_warps: 16,
+      warp_width: 64,
+      num_lanes: 16,
+      num_banks: 4,
+      num_collectors: 4,
+      num_regs: 64,
+      stack_depth: 16,
+      group_size: 16,
+      variant: VARIANT_R,
+      group_wait_limit: 64,
+      credit_wait_limit: 16
+  };
+
+  localparam build_config_t BUILD_C = '{
+      num_warps: 16,
+      warp_width: 64,
+      num_lanes: 16,
+      num_banks: 4,
+      num_collectors: 8,
+      num_regs: 64,
+      stack_depth: 16,
+      group_size: 4,
+      variant: VARIANT_C,
+      group_wait_limit: 64,
+      credit_wait_limit: 16
+  };
+
   // fixed sizes
   localparam int PC_W = 32;
   localparam int DATA_W = 32;
