@@ -8,3 +8,4 @@ lint_off -rule UNUSEDPARAM -file "*/gzws_pkg.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_types.svh"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_subwarp_count.sv"

@@ -393,7 +393,13 @@ module gzws_reconv
       end
     end
 
-    gzws_subwarp_count u_count (
+    gzws_subwarp_count #(
+        .NUM_WARPS (NUM_WARPS),
+        .WARP_WIDTH(WARP_WIDTH),
+        .NUM_LANES (NUM_LANES),
+        .NUM_REGS  (NUM_REGS),
+        .VARIANT   (VARIANT)
+    ) u_count (
         .mask (top_d.active),
         .count(count_d)
     );

@@ -1,6 +1,13 @@
 module gzws_subwarp_count
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input  mask_t  mask,
     output count_t count
 );

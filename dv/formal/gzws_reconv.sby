@@ -25,6 +25,7 @@ rtl/gzws_pkg.sv
 rtl/gzws_rr_arbiter.sv
 rtl/gzws_rr_pick.sv
 dv/formal/gzws_ram_1rw_tracked.sv
+rtl/gzws_types.svh
 rtl/gzws_subwarp_count.sv
 rtl/gzws_reconv_stack.sv
 rtl/gzws_reconv_barrier.sv
