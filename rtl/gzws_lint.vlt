@@ -9,3 +9,4 @@ lint_off -rule VARHIDDEN -file "*/gzws_types.svh"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_subwarp_count.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_reconv_merge.sv"

@@ -153,7 +153,12 @@ module gzws_reconv
   end
 
   // branch records, at thread positions one cycle later
-  gzws_reconv_merge u_merge (
+  gzws_reconv_merge #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_merge (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .writeback_reconv_branch_valid(writeback_reconv_branch_valid),
