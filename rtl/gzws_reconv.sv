@@ -557,7 +557,12 @@ module gzws_reconv
       .reconv_csr_trap               (reconv_csr_trap)
   );
 
-  gzws_reconv_barrier u_barrier (
+  gzws_reconv_barrier #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_barrier (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .launch_warp_start_valid      (launch_warp_start_valid),
