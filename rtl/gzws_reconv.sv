@@ -538,7 +538,12 @@ module gzws_reconv
   /* verilator lint_on PINCONNECTEMPTY */
 
   // trap records and completions
-  gzws_reconv_report u_report (
+  gzws_reconv_report #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_report (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .launch_warp_start_valid       (launch_warp_start_valid),
