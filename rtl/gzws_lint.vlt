@@ -12,3 +12,4 @@ lint_off -rule VARHIDDEN -file "*/gzws_subwarp_count.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_merge.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_barrier.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_report.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_reconv_stack.sv"

@@ -505,7 +505,13 @@ module gzws_reconv
   end
 
   // stack RAM, one registered access per cycle
-  gzws_reconv_stack u_stack (
+  gzws_reconv_stack #(
+      .NUM_WARPS  (NUM_WARPS),
+      .WARP_WIDTH (WARP_WIDTH),
+      .NUM_LANES  (NUM_LANES),
+      .NUM_REGS   (NUM_REGS),
+      .STACK_DEPTH(STACK_DEPTH)
+  ) u_stack (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .reconv_stack_request   (ram_request),

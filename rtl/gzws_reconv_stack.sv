@@ -1,6 +1,16 @@
 module gzws_reconv_stack
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int STACK_DEPTH,
+    localparam int STACK_RAM_DEPTH = NUM_WARPS * STACK_DEPTH,
+    localparam int STACK_RAM_ADDR_W = $clog2(STACK_RAM_DEPTH),
+    localparam int STACK_WORD_W = 2 * PC_W + WARP_WIDTH,
+    `include "gzws_types.svh"
+) (
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic  [   NUM_WARPS-1:0]                       reconv_stack_request,
