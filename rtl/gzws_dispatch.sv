@@ -1,6 +1,13 @@
 module gzws_dispatch
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic      [NUM_COLLECTORS-1:0]                     operand_dispatch_busy,

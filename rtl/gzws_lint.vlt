@@ -13,3 +13,5 @@ lint_off -rule VARHIDDEN -file "*/gzws_reconv_merge.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_barrier.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_report.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_stack.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_dispatch.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_dispatch_checker.sv"

@@ -256,7 +256,13 @@ module gzws_top
       .operand_writeback_bank_urgent  (operand_writeback_bank_urgent)
   );
 
-  gzws_dispatch u_dispatch (
+  gzws_dispatch #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS)
+  ) u_dispatch (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .operand_dispatch_busy    (operand_dispatch_busy),

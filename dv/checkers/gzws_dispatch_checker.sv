@@ -2,7 +2,14 @@
 /* verilator lint_off SYNCASYNCNET */
 module gzws_dispatch_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input logic                                               clk,
     input logic                                               rst_n,
     input logic      [NUM_COLLECTORS-1:0]                     operand_dispatch_busy,
@@ -245,4 +252,10 @@ module gzws_dispatch_checker
 
 endmodule
 
-bind gzws_dispatch gzws_dispatch_checker u_dispatch_checker (.*);
+bind gzws_dispatch gzws_dispatch_checker #(
+    .NUM_WARPS     (NUM_WARPS),
+    .WARP_WIDTH    (WARP_WIDTH),
+    .NUM_LANES     (NUM_LANES),
+    .NUM_COLLECTORS(NUM_COLLECTORS),
+    .NUM_REGS      (NUM_REGS)
+) u_dispatch_checker (.*);
