@@ -15,3 +15,5 @@ lint_off -rule VARHIDDEN -file "*/gzws_reconv_report.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_stack.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_dispatch.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_dispatch_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_ibuf.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_ibuf_checker.sv"

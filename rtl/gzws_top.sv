@@ -128,7 +128,12 @@ module gzws_top
       .launch_csr_error       (launch_csr_error)
   );
 
-  gzws_ibuf u_ibuf (
+  gzws_ibuf #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_ibuf (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .fetch_instr_valid      (fetch_instr_valid),

@@ -1,6 +1,12 @@
 module gzws_ibuf_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input logic                                                   clk,
     input logic                                                   rst_n,
     input logic                                                   fetch_instr_valid,
@@ -150,4 +156,9 @@ module gzws_ibuf_checker
 
 endmodule
 
-bind gzws_ibuf gzws_ibuf_checker u_ibuf_checker (.*);
+bind gzws_ibuf gzws_ibuf_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_REGS  (NUM_REGS)
+) u_ibuf_checker (.*);
