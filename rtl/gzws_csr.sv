@@ -1,6 +1,17 @@
 module gzws_csr
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter int STACK_DEPTH,
+    parameter int GROUP_SIZE,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     apb_psel,

@@ -17,3 +17,5 @@ lint_off -rule VARHIDDEN -file "*/gzws_dispatch.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_dispatch_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_ibuf.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_ibuf_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_csr.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_csr_checker.sv"

@@ -305,7 +305,17 @@ module gzws_top
       .writeback_csr_error               (writeback_csr_error)
   );
 
-  gzws_csr u_csr (
+  gzws_csr #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .STACK_DEPTH   (STACK_DEPTH),
+      .GROUP_SIZE    (GROUP_SIZE),
+      .VARIANT       (VARIANT)
+  ) u_csr (
       .clk                  (clk),
       .rst_n                (rst_n),
       .apb_psel             (apb_psel),

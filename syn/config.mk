@@ -18,10 +18,18 @@ export VERILOG_FILES = $(addprefix $(GZWS_ROOT)/,$(filter-out rtl/gzws_ram_1rw.s
 	$(SYN_DIR)/gzws_ram_1rw.sv
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
 
-# the same sizes as parameters of the top module, for a unit that takes them as parameters
-# and is laid out alone; slang ignores a parameter that the top module does not have
-GZWS_SIZE_DEFINES = $(patsubst +define+GZWS_%,%,$(filter +define+GZWS_%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(filter-out VARIANT=%,$(GZWS_SIZE_DEFINES)))
+# The same configuration as parameters of the top module, for a unit that takes them as
+# parameters and is laid out alone: the package defaults, replaced by the defines of the
+# build. slang ignores a parameter that the top module does not have.
+GZWS_DEFINED = $(patsubst +define+GZWS_%,%,$(filter +define+GZWS_%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
+GZWS_DEFAULTS = NUM_WARPS=16 WARP_WIDTH=64 NUM_LANES=16 NUM_BANKS=4 NUM_COLLECTORS=4 NUM_REGS=64 \
+	STACK_DEPTH=16 VARIANT=0 GROUP_WAIT_LIMIT=64 CREDIT_WAIT_LIMIT=16
+GZWS_PARAMETERS = $(foreach default,$(GZWS_DEFAULTS),\
+	$(or $(lastword $(filter $(firstword $(subst =, ,$(default)))=%,$(GZWS_DEFINED))),$(default)))
+GZWS_GROUP_SIZE = $(or $(lastword $(filter GROUP_SIZE=%,$(GZWS_DEFINED))),\
+	GROUP_SIZE=$(patsubst NUM_WARPS=%,%,$(filter NUM_WARPS=%,$(GZWS_PARAMETERS))))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(subst VARIANT=0,VARIANT=gzws_pkg::VARIANT_R,\
+	$(subst VARIANT=1,VARIANT=gzws_pkg::VARIANT_C,$(GZWS_PARAMETERS) $(GZWS_GROUP_SIZE))))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

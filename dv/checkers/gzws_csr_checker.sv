@@ -1,6 +1,12 @@
 module gzws_csr_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         apb_psel,
@@ -71,4 +77,9 @@ module gzws_csr_checker
 
 endmodule
 
-bind gzws_csr gzws_csr_checker u_csr_checker (.*);
+bind gzws_csr gzws_csr_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_REGS  (NUM_REGS)
+) u_csr_checker (.*);
