@@ -1,6 +1,13 @@
 module gzws_former
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            sched_issue_valid_s1,

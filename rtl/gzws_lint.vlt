@@ -19,3 +19,5 @@ lint_off -rule VARHIDDEN -file "*/gzws_ibuf.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_ibuf_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_csr.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_csr_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_former.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_former_checker.sv"

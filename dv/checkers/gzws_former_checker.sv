@@ -2,7 +2,14 @@
 /* verilator lint_off SYNCASYNCNET */
 module gzws_former_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  sched_issue_valid_s1,
@@ -208,4 +215,10 @@ module gzws_former_checker
 
 endmodule
 
-bind gzws_former gzws_former_checker u_former_checker (.*);
+bind gzws_former gzws_former_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_REGS  (NUM_REGS),
+    .VARIANT   (VARIANT)
+) u_former_checker (.*);

@@ -25,6 +25,7 @@ opt -fast
 [files]
 dv/formal/sizes.f
 rtl/gzws_pkg.sv
+rtl/gzws_types.svh
 rtl/gzws_former.sv
 dv/checkers/gzws_top_formal_checker.sv
 dv/formal/gzws_former_lemmas.svh

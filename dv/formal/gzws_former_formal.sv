@@ -67,7 +67,13 @@ module gzws_former_formal
     end
   end
 
-  gzws_former u_former (
+  gzws_former #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT)
+  ) u_former (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .sched_issue_valid_s1         (sched_issue_valid_s1),
