@@ -1,6 +1,12 @@
 module gzws_launch
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input  logic          clk,
     input  logic          rst_n,
     input  logic          launch_valid,

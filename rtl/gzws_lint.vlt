@@ -21,3 +21,5 @@ lint_off -rule VARHIDDEN -file "*/gzws_csr.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_csr_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_former.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_former_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_launch.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"

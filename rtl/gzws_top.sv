@@ -112,7 +112,12 @@ module gzws_top
   logic          [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_valid;
   warp_t         [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_warp;
 
-  gzws_launch u_launch (
+  gzws_launch #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_launch (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .launch_valid           (launch_valid),

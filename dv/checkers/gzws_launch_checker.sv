@@ -1,6 +1,12 @@
 module gzws_launch_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input logic                                         clk,
     input logic                                         rst_n,
     input logic                                         launch_valid,
@@ -154,4 +160,9 @@ module gzws_launch_checker
 
 endmodule
 
-bind gzws_launch gzws_launch_checker u_launch_checker (.*);
+bind gzws_launch gzws_launch_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_REGS  (NUM_REGS)
+) u_launch_checker (.*);
