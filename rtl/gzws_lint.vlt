@@ -23,3 +23,6 @@ lint_off -rule VARHIDDEN -file "*/gzws_former.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_former_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_launch.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"

@@ -1,6 +1,14 @@
 module gzws_reconv
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int STACK_DEPTH,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic           [NUM_WARPS-1:0] ibuf_head_valid,
@@ -27,6 +35,9 @@ module gzws_reconv
     output logic                           reconv_csr_trap_valid,
     output trap_t                          reconv_csr_trap
 );
+
+  localparam int DEPTH_W = $clog2(STACK_DEPTH + 1);
+  localparam int STACK_RAM_ADDR_W = $clog2(NUM_WARPS * STACK_DEPTH);
 
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [STACK_RAM_ADDR_W-1:0] stack_address_t;

@@ -208,7 +208,14 @@ module gzws_top
       .scoreboard_writeback_owed         (scoreboard_writeback_owed)
   );
 
-  gzws_reconv u_reconv (
+  gzws_reconv #(
+      .NUM_WARPS  (NUM_WARPS),
+      .WARP_WIDTH (WARP_WIDTH),
+      .NUM_LANES  (NUM_LANES),
+      .NUM_REGS   (NUM_REGS),
+      .STACK_DEPTH(STACK_DEPTH),
+      .VARIANT    (VARIANT)
+  ) u_reconv (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .ibuf_head_valid              (ibuf_head_valid),

@@ -1,8 +1,15 @@
 module gzws_reconv_checker
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int STACK_DEPTH,
+    parameter int DEPTH_W,
     localparam int STATE_W = 4,
-    localparam int TOP_W   = PC_W + WARP_WIDTH + DEPTH_W
+    localparam int TOP_W = PC_W + WARP_WIDTH + DEPTH_W,
+    `include "gzws_types.svh"
 ) (
     // ports follow the bound unit, only some fields of each record are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -225,4 +232,11 @@ module gzws_reconv_checker
 
 endmodule
 
-bind gzws_reconv gzws_reconv_checker u_reconv_checker (.*);
+bind gzws_reconv gzws_reconv_checker #(
+    .NUM_WARPS  (NUM_WARPS),
+    .WARP_WIDTH (WARP_WIDTH),
+    .NUM_LANES  (NUM_LANES),
+    .NUM_REGS   (NUM_REGS),
+    .STACK_DEPTH(STACK_DEPTH),
+    .DEPTH_W    (DEPTH_W)
+) u_reconv_checker (.*);

@@ -3,6 +3,10 @@ module tb_gzws_reconv;
   import gzws_reconv_tb_pkg::*;
   import gzws_reconv_programs_pkg::*;
 
+  // The unit's branch state, encoded as in its checkers. Verilator cannot name an enumeration
+  // item through an instance of a parameterized module.
+  localparam logic [3:0] WARP_STATE_BRANCH = 4'd2;
+
   typedef struct {
     pc_t    pc;
     longint ready;
@@ -49,7 +53,14 @@ module tb_gzws_reconv;
   logic                           reconv_csr_trap_valid;
   trap_t                          reconv_csr_trap;
 
-  gzws_reconv u_dut (
+  gzws_reconv #(
+      .NUM_WARPS  (NUM_WARPS),
+      .WARP_WIDTH (WARP_WIDTH),
+      .NUM_LANES  (NUM_LANES),
+      .NUM_REGS   (NUM_REGS),
+      .STACK_DEPTH(STACK_DEPTH),
+      .VARIANT    (VARIANT)
+  ) u_dut (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .ibuf_head_valid              (ibuf_head_valid),
@@ -386,7 +397,7 @@ module tb_gzws_reconv;
 
     // coverage of the cases the directed tests are written for
     for (int index = 0; index < NUM_WARPS; index++) begin
-      if (u_dut.state_q[index] == u_dut.WARP_BRANCH && ibuf_head_valid[index] &&
+      if (u_dut.state_q[index] == WARP_STATE_BRANCH && ibuf_head_valid[index] &&
           ibuf_head_instr[index].pc == u_dut.top_q[index].rpc) begin
         cover_pending_at_rpc++;
       end
