@@ -154,14 +154,16 @@ Parameters
 The sizes and the variant are parameters of ``gzws_top``, listed in
 :doc:`interface`, and the top passes each unit the ones it uses, by name. A
 unit parameter has no default, so an instance that leaves one out fails to
-elaborate instead of taking the values of another build.
+elaborate instead of taking the values of another build. For the same reason the
+layout flow gives a unit laid out alone every parameter of its build.
 
 The records whose widths follow the sizes are declared once, in
 ``rtl/gzws_types.svh``, as local type parameters together with the widths they
 need. A module that takes ``NUM_WARPS``, ``WARP_WIDTH``, ``NUM_LANES`` and
 ``NUM_REGS`` includes the header as the last entry of its parameter list, so
-its ports can use the records. Units, checkers, formal harnesses and testbenches
-all get the records in this way. Two modules of one configuration therefore
+its ports can use the records. Units and their checkers get the records in this
+way, and so does a testbench or formal harness that takes the sizes as
+parameters. Two modules of one configuration therefore
 hold equal but distinct types, and because every record is packed their ports
 connect bit for bit. A width that a checker needs beyond the header (such as the
 scoreboard's ``OUTSTANDING_W``) is passed in its bind.
@@ -181,10 +183,14 @@ through Verilator 5.052 (lint and ``--binary``), slang and Yosys
   constant expression (``$bits`` of a record as a payload width, or a width
   declared in the class).
 
-While units are being converted, ``gzws_pkg`` keeps its sizes and records for
-the units that still read them, the top passes the package values to the
-converted units, and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN`` in
-the converted units, whose parameters hide the package names.
+The launch unit, instruction buffer, scoreboard, reconvergence unit with its
+blocks, former, dispatch stage and register block take their parameters in this
+form. The scheduler, the operand path (collectors, bank arbiter, register file),
+writeback with its write slots, and the top still read the sizes from
+``gzws_pkg``, which keeps them and the records for these units until they are
+converted. Until then the top passes the package values to the converted units,
+and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN`` in the converted
+units, whose parameters hide the package names.
 
 Scheduler
 ---------
