@@ -1,6 +1,14 @@
 module gzws_reconv
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int STACK_DEPTH,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic           [NUM_WARPS-1:0] ibuf_head_valid,
@@ -27,6 +35,9 @@ module gzws_reconv
     output logic                           reconv_csr_trap_valid,
     output trap_t                          reconv_csr_trap
 );
+
+  localparam int DEPTH_W = $clog2(STACK_DEPTH + 1);
+  localparam int STACK_RAM_ADDR_W = $clog2(NUM_WARPS * STACK_DEPTH);
 
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [STACK_RAM_ADDR_W-1:0] stack_address_t;
@@ -153,7 +164,12 @@ module gzws_reconv
   end
 
   // branch records, at thread positions one cycle later
-  gzws_reconv_merge u_merge (
+  gzws_reconv_merge #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_merge (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .writeback_reconv_branch_valid(writeback_reconv_branch_valid),
@@ -393,7 +409,13 @@ module gzws_reconv
       end
     end
 
-    gzws_subwarp_count u_count (
+    gzws_subwarp_count #(
+        .NUM_WARPS (NUM_WARPS),
+        .WARP_WIDTH(WARP_WIDTH),
+        .NUM_LANES (NUM_LANES),
+        .NUM_REGS  (NUM_REGS),
+        .VARIANT   (VARIANT)
+    ) u_count (
         .mask (top_d.active),
         .count(count_d)
     );
@@ -494,7 +516,13 @@ module gzws_reconv
   end
 
   // stack RAM, one registered access per cycle
-  gzws_reconv_stack u_stack (
+  gzws_reconv_stack #(
+      .NUM_WARPS  (NUM_WARPS),
+      .WARP_WIDTH (WARP_WIDTH),
+      .NUM_LANES  (NUM_LANES),
+      .NUM_REGS   (NUM_REGS),
+      .STACK_DEPTH(STACK_DEPTH)
+  ) u_stack (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .reconv_stack_request   (ram_request),
@@ -527,7 +555,12 @@ module gzws_reconv
   /* verilator lint_on PINCONNECTEMPTY */
 
   // trap records and completions
-  gzws_reconv_report u_report (
+  gzws_reconv_report #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_report (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .launch_warp_start_valid       (launch_warp_start_valid),
@@ -546,7 +579,12 @@ module gzws_reconv
       .reconv_csr_trap               (reconv_csr_trap)
   );
 
-  gzws_reconv_barrier u_barrier (
+  gzws_reconv_barrier #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_barrier (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .launch_warp_start_valid      (launch_warp_start_valid),

@@ -112,7 +112,12 @@ module gzws_top
   logic          [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_valid;
   warp_t         [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_warp;
 
-  gzws_launch u_launch (
+  gzws_launch #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_launch (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .launch_valid           (launch_valid),
@@ -128,7 +133,12 @@ module gzws_top
       .launch_csr_error       (launch_csr_error)
   );
 
-  gzws_ibuf u_ibuf (
+  gzws_ibuf #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS)
+  ) u_ibuf (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .fetch_instr_valid      (fetch_instr_valid),
@@ -171,7 +181,13 @@ module gzws_top
       .sched_csr_idle               (sched_csr_idle)
   );
 
-  gzws_scoreboard u_scoreboard (
+  gzws_scoreboard #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS)
+  ) u_scoreboard (
       .clk                               (clk),
       .rst_n                             (rst_n),
       .ibuf_head_valid                   (ibuf_head_valid),
@@ -192,7 +208,14 @@ module gzws_top
       .scoreboard_writeback_owed         (scoreboard_writeback_owed)
   );
 
-  gzws_reconv u_reconv (
+  gzws_reconv #(
+      .NUM_WARPS  (NUM_WARPS),
+      .WARP_WIDTH (WARP_WIDTH),
+      .NUM_LANES  (NUM_LANES),
+      .NUM_REGS   (NUM_REGS),
+      .STACK_DEPTH(STACK_DEPTH),
+      .VARIANT    (VARIANT)
+  ) u_reconv (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .ibuf_head_valid              (ibuf_head_valid),
@@ -218,7 +241,13 @@ module gzws_top
       .reconv_csr_trap              (reconv_csr_trap)
   );
 
-  gzws_former u_former (
+  gzws_former #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT)
+  ) u_former (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .sched_issue_valid_s1         (sched_issue_valid_s1),
@@ -250,7 +279,13 @@ module gzws_top
       .operand_writeback_bank_urgent  (operand_writeback_bank_urgent)
   );
 
-  gzws_dispatch u_dispatch (
+  gzws_dispatch #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS)
+  ) u_dispatch (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .operand_dispatch_busy    (operand_dispatch_busy),
@@ -288,7 +323,17 @@ module gzws_top
       .writeback_csr_error               (writeback_csr_error)
   );
 
-  gzws_csr u_csr (
+  gzws_csr #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .STACK_DEPTH   (STACK_DEPTH),
+      .GROUP_SIZE    (GROUP_SIZE),
+      .VARIANT       (VARIANT)
+  ) u_csr (
       .clk                  (clk),
       .rst_n                (rst_n),
       .apb_psel             (apb_psel),
