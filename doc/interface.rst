@@ -16,12 +16,8 @@ Every port is sampled and driven on the rising edge of ``clk``.
 Configuration
 -------------
 
-The configuration is set by the parameters of ``gzws_top``, so one netlist can
-hold instances of different configurations. Every parameter is an ``int``
-except ``VARIANT``, and has the value of build R as its default. Two builds are
-shipped, and ``gzws_pkg`` holds the values of both as ``BUILD_R`` and
-``BUILD_C`` (type ``build_config_t``, one field per parameter, named in lower
-case).
+The configuration is fixed at build time by macros read by ``gzws_pkg``. Two
+builds are shipped.
 
 .. list-table::
    :header-rows: 1
@@ -72,28 +68,18 @@ case).
      - 16
      - 4
    * - ``VARIANT``
-     - sub-warp packing, type ``gzws_pkg::variant_e``
-     - ``VARIANT_R`` or ``VARIANT_C``
-     - ``VARIANT_R``
-     - ``VARIANT_C``
-   * - ``GROUP_WAIT_LIMIT``
-     - cycles an eligible warp outside the active group waits before it is
-       overdue
-     - 1 or more
-     - 64
-     - 64
-   * - ``CREDIT_WAIT_LIMIT``
-     - cycles a warp is refused unit credits before it starves
-     - 1 or more
-     - 16
-     - 16
+     - sub-warp packing
+     - R or C
+     - R
+     - C
 
 ``ROWS = WARP_WIDTH / NUM_LANES``. Thread *t* of a warp always runs on lane
 *t* mod ``NUM_LANES`` and belongs to row *t* / ``NUM_LANES``. Fixed sizes: PC
 width 32, data width 32, opcode width 8, instruction buffer depth 2, former
 queue depth 4, ``READ_WAIT_MAX`` = 3, unit credits ALU 32, MUL 32, SFU 32 and
-LSU 128, ``LAUNCH_WAIT_LIMIT`` = 16 cycles, and ``WRITE_SLOT_DEPTH`` = 4 write
-slots per bank (per lane and bank in variant C).
+LSU 128, ``CREDIT_WAIT_LIMIT`` = 16, ``LAUNCH_WAIT_LIMIT`` = 16 and
+``GROUP_WAIT_LIMIT`` = 64 cycles, and ``WRITE_SLOT_DEPTH`` = 4 write slots per
+bank (per lane and bank in variant C).
 A PC is an instruction index. The fall-through of the instruction at *pc* is
 *pc* + 1, and the all-ones PC is reserved and means "no reconvergence PC".
 
@@ -102,10 +88,6 @@ clog2(``NUM_REGS``), ``ROW_W`` = max(1, clog2(``ROWS``)), ``COUNT_W`` =
 clog2(``ROWS`` + 1), ``THREAD_COUNT_W`` = clog2(``WARP_WIDTH`` + 1) and
 ``WG_SIZE_W`` = clog2(``NUM_WARPS`` + 1). Where ``ROWS`` = 1 a row field is one
 bit wide and must be zero.
-
-``VARIANT`` is an enumeration, so on a command line Verilator takes it as a
-number (``-GVARIANT=1``) and slang and Yosys take it by name
-(``-GVARIANT=gzws_pkg::VARIANT_C``).
 
 Ports
 -----
@@ -229,14 +211,8 @@ MUL, 2 for the SFU and 3 for the LSU. The register map is given in
 Records
 -------
 
-Records are packed structs and are listed from the most significant field
-down. Records whose widths follow the sizes are declared in
-``rtl/gzws_types.svh`` as local type parameters, together with the widths above.
-The header is included as the last entry of the parameter list of a module
-that declares ``NUM_WARPS``, ``WARP_WIDTH``, ``NUM_LANES`` and ``NUM_REGS``,
-and a testbench that instantiates ``gzws_top`` gets the port types in the same
-way. The enumerations and the types of fixed width (``pc_t``, ``data_t``) are
-in ``gzws_pkg``.
+Records are packed structs of ``gzws_pkg`` and are listed from the most
+significant field down.
 
 .. list-table:: ``instr_t``, the decoded instruction
    :header-rows: 1
