@@ -691,8 +691,8 @@ random choice in the testbench. Every test ends with the line ``PASS``, or with
        odd threads of warp 1 have exited, and each staying warp reading its
        partner's slow stores after each barrier
 
-The built-in kernels are written out by the testbench from the sizes of
-``gzws_pkg``, so they run at every build. Thread counts and the address stride
+The built-in kernels are written out by the testbench from its own sizes, so
+they run at every build. Thread counts and the address stride
 of a warp follow ``WARP_WIDTH``, the overflow kernel has ``STACK_DEPTH`` / 2 + 1
 branches (at least ten), ``nest_full`` has ``STACK_DEPTH`` - 1, and every
 built-in kernel keeps to registers ``r0`` to ``r15``. At the shipped sizes
@@ -1143,8 +1143,16 @@ A bound assertion that fails stops the simulation, and the test then prints
 plusarg ``+assert_off`` turns the bound assertions off so that the model checks
 can run on. No listed test uses it.
 
-Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench reads
-every size from ``gzws_pkg``, so the same sources run on both builds.
+Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench takes
+every size and the variant from the parameters of ``tb_gzws_top``, which are
+named as the configuration table of :doc:`interface` names them, with
+``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` besides. Their defaults are the
+values of ``gzws_pkg``, so the same sources run on both builds. The classes of
+the testbench and of the model take the same values as one ``config_t``
+parameter, and ``gzws_ref_types`` derives from it every record whose widths
+follow the sizes. While ``gzws_top`` reads its configuration from
+``gzws_pkg``, elaboration stops with an error when the testbench parameters
+differ from it.
 
 Parameter sweep
 ~~~~~~~~~~~~~~~

@@ -4,19 +4,163 @@
 // unused-signal lint does not follow
 /* verilator lint_off UNUSEDSIGNAL */
 package gzws_ref_model;
-  import gzws_pkg::*;
+  // fixed sizes and encodings only, every size of a build comes from config_t
+  import gzws_pkg::DATA_W;
+  import gzws_pkg::OPCODE_W;
+  import gzws_pkg::NUM_SOURCES;
+  import gzws_pkg::PC_NONE;
+  import gzws_pkg::pc_t;
+  import gzws_pkg::data_t;
+  import gzws_pkg::variant_e;
+  import gzws_pkg::VARIANT_R;
+  import gzws_pkg::unit_e;
+  import gzws_pkg::UNIT_ALU;
+  import gzws_pkg::UNIT_MUL;
+  import gzws_pkg::UNIT_SFU;
+  import gzws_pkg::UNIT_CTRL;
+  import gzws_pkg::CTRL_NOP;
+  import gzws_pkg::CTRL_JMP;
+  import gzws_pkg::CTRL_EXIT;
+  import gzws_pkg::CTRL_BAR;
+  import gzws_pkg::fetch_cmd_e;
+  import gzws_pkg::trap_cause_e;
+  import gzws_pkg::TRAP_STACK_OVERFLOW;
+  import gzws_pkg::TRAP_ILLEGAL;
+  import gzws_pkg::is_exec_unit;
 
   typedef struct packed {
-    pc_t   pc;
-    pc_t   rpc;
-    mask_t mask;
-  } stack_entry_t;
+    int num_warps;
+    int warp_width;
+    int num_lanes;
+    int num_banks;
+    int num_collectors;
+    int num_regs;
+    int stack_depth;
+    int group_size;
+    variant_e variant;
+  } config_t;
 
-  typedef struct packed {
-    pc_t   pc;
-    mask_t mask;
-    unit_e unit;
-  } trace_entry_t;
+  localparam config_t PACKAGE_CONFIG = '{
+      num_warps: gzws_pkg::NUM_WARPS,
+      warp_width: gzws_pkg::WARP_WIDTH,
+      num_lanes: gzws_pkg::NUM_LANES,
+      num_banks: gzws_pkg::NUM_BANKS,
+      num_collectors: gzws_pkg::NUM_COLLECTORS,
+      num_regs: gzws_pkg::NUM_REGS,
+      stack_depth: gzws_pkg::STACK_DEPTH,
+      group_size: gzws_pkg::GROUP_SIZE,
+      variant: gzws_pkg::VARIANT
+  };
+
+  // records of one configuration, laid out as at the ports of gzws_top
+  class gzws_ref_types #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int ROWS = CONFIG.warp_width / CONFIG.num_lanes;
+    localparam int WARP_W = $clog2(CONFIG.num_warps);
+    localparam int REG_W = $clog2(CONFIG.num_regs);
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int THREAD_COUNT_W = $clog2(CONFIG.warp_width + 1);
+    localparam int WG_SIZE_W = $clog2(CONFIG.num_warps + 1);
+
+    typedef logic [WARP_W-1:0] warp_t;
+    typedef logic [REG_W-1:0] reg_t;
+    typedef logic [ROW_W-1:0] row_t;
+    typedef logic [CONFIG.warp_width-1:0] mask_t;
+    typedef logic [CONFIG.num_lanes-1:0] lanes_t;
+    typedef logic [CONFIG.num_lanes-1:0][ROW_W-1:0] lane_rows_t;
+    typedef logic [CONFIG.num_lanes-1:0][DATA_W-1:0] lane_data_t;
+
+    typedef struct packed {
+      pc_t pc;
+      unit_e unit;
+      logic [OPCODE_W-1:0] opcode;
+      logic [NUM_SOURCES-1:0] src_valid;
+      reg_t [NUM_SOURCES-1:0] src_reg;
+      logic dst_valid;
+      reg_t dst_reg;
+      data_t imm;
+      logic branch;
+      pc_t target;
+      pc_t rpc;
+    } instr_t;
+
+    typedef struct packed {
+      warp_t  warp;
+      instr_t instr;
+    } fetch_instr_t;
+
+    typedef struct packed {
+      warp_t warp;
+      fetch_cmd_e cmd;
+      pc_t pc;
+    } fetch_ctrl_t;
+
+    typedef struct packed {
+      pc_t pc;
+      logic [THREAD_COUNT_W-1:0] thread_count;
+      warp_t workgroup;
+      logic [WG_SIZE_W-1:0] workgroup_size;
+    } launch_header_t;
+
+    typedef struct packed {
+      reg_t register_index;
+      row_t row;
+      lane_data_t data;
+    } launch_regs_t;
+
+    typedef struct packed {
+      logic header;
+      logic last;
+      launch_header_t header_fields;
+      launch_regs_t register_fields;
+    } launch_beat_t;
+
+    typedef struct packed {
+      warp_t warp;
+      reg_t  dst_reg;
+      logic  dst_valid;
+      logic  branch;
+    } tag_t;
+
+    typedef struct packed {
+      logic [OPCODE_W-1:0] opcode;
+      data_t imm;
+      pc_t pc;
+      tag_t tag;
+      lanes_t lane_valid;
+      lane_rows_t lane_row;
+      lane_data_t [NUM_SOURCES-1:0] operand;
+    } dispatch_t;
+
+    typedef struct packed {
+      tag_t tag;
+      lanes_t lane_valid;
+      lane_rows_t lane_row;
+      lane_data_t data;
+      logic write;
+      lanes_t taken;
+    } writeback_t;
+
+    typedef struct packed {
+      warp_t warp;
+      warp_t workgroup;
+      logic  trapped;
+    } done_t;
+
+    // model state
+    typedef struct packed {
+      pc_t   pc;
+      pc_t   rpc;
+      mask_t mask;
+    } stack_entry_t;
+
+    typedef struct packed {
+      pc_t   pc;
+      mask_t mask;
+      unit_e unit;
+    } trace_entry_t;
+  endclass
 
   typedef enum int {
     WARP_RUNNING,
@@ -133,42 +277,61 @@ package gzws_ref_model;
     return result;
   endfunction
 
-  class gzws_ref_launch;
+  class gzws_ref_launch #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
     pc_t   pc;
     int    thread_count;
     int    workgroup;
     int    workgroup_size;
-    data_t init_value[NUM_REGS][WARP_WIDTH];
-    bit    init_valid[NUM_REGS];
+    data_t init_value[CONFIG.num_regs][CONFIG.warp_width];
+    bit    init_valid[CONFIG.num_regs];
   endclass
 
-  class gzws_ref_subwarp;
+  class gzws_ref_subwarp #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    typedef gzws_ref_types#(CONFIG)::lanes_t lanes_t;
+    typedef gzws_ref_types#(CONFIG)::lane_rows_t lane_rows_t;
+    typedef gzws_ref_types#(CONFIG)::lane_data_t lane_data_t;
+
     lanes_t lane_valid;
     lane_rows_t lane_row;
     lane_data_t [NUM_SOURCES-1:0] operand;
     bit seen;
   endclass
 
-  class gzws_ref_instance;
+  class gzws_ref_instance #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    typedef gzws_ref_types#(CONFIG)::instr_t instr_t;
+    typedef gzws_ref_types#(CONFIG)::mask_t mask_t;
+
     int launch_index;
     int serial;
     instr_t instr;
     mask_t mask;
     int remaining;
-    gzws_ref_subwarp subwarps[$];
+    gzws_ref_subwarp #(CONFIG) subwarps[$];
   endclass
 
-  class gzws_ref_warp;
+  class gzws_ref_warp #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    typedef gzws_ref_types#(CONFIG)::mask_t mask_t;
+    typedef gzws_ref_types#(CONFIG)::stack_entry_t stack_entry_t;
+    typedef gzws_ref_types#(CONFIG)::trace_entry_t trace_entry_t;
+
     int launch_index;
-    gzws_ref_launch launch;
+    gzws_ref_launch #(CONFIG) launch;
     warp_state_e state;
-    data_t regs[NUM_REGS][WARP_WIDTH];
-    bit known[NUM_REGS][WARP_WIDTH];
+    data_t regs[CONFIG.num_regs][CONFIG.warp_width];
+    bit known[CONFIG.num_regs][CONFIG.warp_width];
     stack_entry_t stack[$];
     mask_t exited;
     pc_t position;
     trace_entry_t trace[$];
-    gzws_ref_instance exec[$];
+    gzws_ref_instance #(CONFIG) exec[$];
     pc_t redirects[$];
     trap_cause_e trap_cause;
     pc_t trap_pc;
@@ -176,12 +339,23 @@ package gzws_ref_model;
     int deepest;
   endclass
 
-  class gzws_ref_model;
+  class gzws_ref_model #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int WARP_WIDTH = CONFIG.warp_width;
+    localparam int NUM_LANES = CONFIG.num_lanes;
+    localparam int NUM_REGS = CONFIG.num_regs;
+    localparam int ROWS = WARP_WIDTH / NUM_LANES;
+    typedef gzws_ref_types#(CONFIG)::row_t row_t;
+    typedef gzws_ref_types#(CONFIG)::mask_t mask_t;
+    typedef gzws_ref_types#(CONFIG)::instr_t instr_t;
+    typedef gzws_ref_types#(CONFIG)::stack_entry_t stack_entry_t;
+
     instr_t code[$];
-    gzws_ref_launch launches[$];
+    gzws_ref_launch #(CONFIG) launches[$];
     data_t memory[int unsigned];
     bit memory_written[int unsigned];
-    gzws_ref_warp warps[$];
+    gzws_ref_warp #(CONFIG) warps[$];
     string errors[$];
     int max_steps = 200000;
     int total_subwarps;
@@ -196,16 +370,16 @@ package gzws_ref_model;
       return filler;
     endfunction
 
-    function void report(gzws_ref_warp warp, string message);
+    function void report(gzws_ref_warp#(CONFIG) warp, string message);
       errors.push_back($sformatf(
                        "model: launch %0d pc %0d: %s", warp.launch_index, warp.position, message));
     endfunction
 
     // sub-warp shapes of one instruction
-    function void form_subwarps(mask_t mask, ref gzws_ref_subwarp subwarps[$]);
-      gzws_ref_subwarp subwarp;
+    function void form_subwarps(mask_t mask, ref gzws_ref_subwarp#(CONFIG) subwarps[$]);
+      gzws_ref_subwarp #(CONFIG) subwarp;
       subwarps.delete();
-      if (VARIANT == VARIANT_R) begin
+      if (CONFIG.variant == VARIANT_R) begin
         for (int row = 0; row < ROWS; row++) begin
           if (mask[row*NUM_LANES+:NUM_LANES] != '0) begin
             subwarp = new();
@@ -238,12 +412,12 @@ package gzws_ref_model;
       end
     endfunction
 
-    function mask_t active_mask(gzws_ref_warp warp);
+    function mask_t active_mask(gzws_ref_warp#(CONFIG) warp);
       return warp.stack[$].mask & ~warp.exited;
     endfunction
 
     // move the stream and apply the pop rules
-    function void advance(gzws_ref_warp warp, pc_t next_pc, bit redirect);
+    function void advance(gzws_ref_warp#(CONFIG) warp, pc_t next_pc, bit redirect);
       warp.position = next_pc;
       if (redirect) warp.redirects.push_back(next_pc);
       forever begin
@@ -278,13 +452,13 @@ package gzws_ref_model;
       end
     endfunction
 
-    function void trap(gzws_ref_warp warp, trap_cause_e cause, pc_t pc);
+    function void trap(gzws_ref_warp#(CONFIG) warp, trap_cause_e cause, pc_t pc);
       warp.state = WARP_TRAPPED;
       warp.trap_cause = cause;
       warp.trap_pc = pc;
     endfunction
 
-    function void branch(gzws_ref_warp warp, instr_t instr, mask_t mask, mask_t taken);
+    function void branch(gzws_ref_warp#(CONFIG) warp, instr_t instr, mask_t mask, mask_t taken);
       mask_t not_taken;
       stack_entry_t next_stack[$];
       pc_t top_rpc;
@@ -311,7 +485,7 @@ package gzws_ref_model;
       if (push_taken) next_stack.push_back('{pc: instr.target, rpc: instr.rpc, mask: taken});
       if (push_not_taken)
         next_stack.push_back('{pc: instr.pc + 1, rpc: instr.rpc, mask: not_taken});
-      if (next_stack.size() > STACK_DEPTH) begin
+      if (next_stack.size() > CONFIG.stack_depth) begin
         trap(warp, TRAP_STACK_OVERFLOW, instr.pc);
         return;
       end
@@ -321,8 +495,8 @@ package gzws_ref_model;
       else advance(warp, instr.target, 1'b1);
     endfunction
 
-    function void execute_unit(gzws_ref_warp warp, instr_t instr, mask_t mask);
-      gzws_ref_instance occurrence;
+    function void execute_unit(gzws_ref_warp#(CONFIG) warp, instr_t instr, mask_t mask);
+      gzws_ref_instance #(CONFIG) occurrence;
       mask_t taken;
       data_t results[WARP_WIDTH];
       occurrence = new();
@@ -337,7 +511,7 @@ package gzws_ref_model;
 
       // operands and results in sub-warp order, lanes ascending
       foreach (occurrence.subwarps[index]) begin
-        gzws_ref_subwarp subwarp;
+        gzws_ref_subwarp #(CONFIG) subwarp;
         subwarp = occurrence.subwarps[index];
         subwarp.operand = '0;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -398,7 +572,7 @@ package gzws_ref_model;
       else advance(warp, instr.pc + 1, 1'b0);
     endfunction
 
-    function void step(gzws_ref_warp warp);
+    function void step(gzws_ref_warp#(CONFIG) warp);
       instr_t instr;
       mask_t  mask;
       instr = fetch(warp.position);
@@ -443,7 +617,7 @@ package gzws_ref_model;
       warps.delete();
       total_subwarps = 0;
       foreach (launches[index]) begin
-        gzws_ref_warp warp;
+        gzws_ref_warp #(CONFIG) warp;
         mask_t mask;
         warp = new();
         warp.launch_index = index;

@@ -3,22 +3,48 @@
 // records are passed whole and each class reads only the fields it needs
 /* verilator lint_off UNUSEDSIGNAL */
 package gzws_tb_pkg;
-  import gzws_pkg::*;
+  // fixed sizes and encodings only, every size of a build comes from config_t
+  import gzws_pkg::OPCODE_W;
+  import gzws_pkg::NUM_SOURCES;
+  import gzws_pkg::IBUF_DEPTH;
+  import gzws_pkg::PC_NONE;
+  import gzws_pkg::pc_t;
+  import gzws_pkg::data_t;
+  import gzws_pkg::unit_e;
+  import gzws_pkg::UNIT_ALU;
+  import gzws_pkg::UNIT_MUL;
+  import gzws_pkg::UNIT_SFU;
+  import gzws_pkg::UNIT_LSU;
+  import gzws_pkg::UNIT_CTRL;
+  import gzws_pkg::FETCH_START;
+  import gzws_pkg::FETCH_REDIRECT;
+  import gzws_pkg::FETCH_STOP;
+  import gzws_pkg::unit_credits;
   import gzws_ref_model::*;
 
+  // one log per testbench instance, so that two configurations can run side by side
   class gzws_tb_log;
-    static longint cycle;
-    static int error_count;
-    static string first_error;
+    longint cycle;
+    int error_count;
+    string first_error;
+    string prefix;
 
-    static function void error(string message);
-      if (error_count == 0) first_error = message;
-      error_count++;
-      if (error_count <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    function new(string name = "");
+      prefix = name;
     endfunction
 
-    static function void note(string message);
-      $display("cycle %0d: %s", cycle, message);
+    function void next_cycle();
+      cycle++;
+    endfunction
+
+    function void error(string message);
+      if (error_count == 0) first_error = message;
+      error_count++;
+      if (error_count <= 20) $display("%sERROR cycle %0d: %s", prefix, cycle, message);
+    endfunction
+
+    function void note(string message);
+      $display("%scycle %0d: %s", prefix, cycle, message);
     endfunction
   endclass
 
@@ -115,8 +141,18 @@ package gzws_tb_pkg;
   localparam string INCLUDE_FOLDER = "dv/tests/cases/";
   localparam int INCLUDE_DEPTH_MAX = 8;
 
-  class gzws_tb_kernel;
-    gzws_ref_model model;
+  class gzws_tb_kernel #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int NUM_WARPS = CONFIG.num_warps;
+    localparam int WARP_WIDTH = CONFIG.warp_width;
+    localparam int NUM_LANES = CONFIG.num_lanes;
+    localparam int NUM_REGS = CONFIG.num_regs;
+    typedef gzws_ref_types#(CONFIG)::reg_t reg_t;
+    typedef gzws_ref_types#(CONFIG)::instr_t instr_t;
+
+    gzws_tb_log log;
+    gzws_ref_model #(CONFIG) model;
     gzws_tb_knobs knobs;
     gzws_tb_random random;
     mnemonic_t mnemonics[string];
@@ -132,7 +168,8 @@ package gzws_tb_pkg;
     local string line_files[$];
     local int line_numbers[$];
 
-    function new(int seed);
+    function new(int seed, gzws_tb_log test_log);
+      log = test_log;
       model = new();
       knobs = new();
       random = new(longint'(seed) + 64'd17);
@@ -212,7 +249,7 @@ package gzws_tb_pkg;
     endfunction
 
     function void error_at(string file, int line, string message);
-      gzws_tb_log::error($sformatf("kernel %s line %0d: %s", file, line, message));
+      log.error($sformatf("kernel %s line %0d: %s", file, line, message));
       failed = 1'b1;
     endfunction
 
@@ -317,7 +354,7 @@ package gzws_tb_pkg;
     function bit load_file(string path);
       string all_lines[$];
       if (!read_lines(path, all_lines)) begin
-        gzws_tb_log::error({"cannot open ", path});
+        log.error({"cannot open ", path});
         failed = 1'b1;
         return 1'b0;
       end
@@ -373,7 +410,7 @@ package gzws_tb_pkg;
     endfunction
 
     function bit read_words(int line, string path, ref data_t words[$]);
-      string text[$];
+      string text  [$];
       string tokens[$];
       if (!read_lines({root, "/", path}, text)) begin
         error(line, {"cannot open ", path});
@@ -626,7 +663,7 @@ package gzws_tb_pkg;
       // launches
       model.launches.delete();
       for (int launch_index = 0; launch_index < warp_count; launch_index++) begin
-        gzws_ref_launch launch;
+        gzws_ref_launch #(CONFIG) launch;
         launch = new();
         launch.pc = entry;
         launch.thread_count =
@@ -648,7 +685,16 @@ package gzws_tb_pkg;
     endfunction
   endclass
 
-  class gzws_tb_fetch;
+  class gzws_tb_fetch #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int NUM_WARPS = CONFIG.num_warps;
+    typedef gzws_ref_types#(CONFIG)::warp_t warp_t;
+    typedef gzws_ref_types#(CONFIG)::instr_t instr_t;
+    typedef gzws_ref_types#(CONFIG)::fetch_instr_t fetch_instr_t;
+    typedef gzws_ref_types#(CONFIG)::fetch_ctrl_t fetch_ctrl_t;
+
+    gzws_tb_log log;
     instr_t code[$];
     gzws_tb_random random;
     int latency_min;
@@ -664,8 +710,9 @@ package gzws_tb_pkg;
     fetch_instr_t payload;
     int presented;
 
-    function new(gzws_tb_random source);
+    function new(gzws_tb_random source, gzws_tb_log test_log);
       random = source;
+      log = test_log;
       latency_min = 1;
       latency_max = 4;
       reset();
@@ -736,20 +783,19 @@ package gzws_tb_pkg;
       if (credit_valid) begin
         warp = int'(credit_warp);
         if (ctrl_valid && ctrl.warp == credit_warp)
-          gzws_tb_log::error($sformatf("credit and command of warp %0d in one cycle", warp));
-        if (!started[warp])
-          gzws_tb_log::error($sformatf("credit for warp %0d never started", warp));
+          log.error($sformatf("credit and command of warp %0d in one cycle", warp));
+        if (!started[warp]) log.error($sformatf("credit for warp %0d never started", warp));
         credits[warp]++;
         earliest[warp].push_back(cycle + longint'(random.range(latency_min, latency_max)));
         if (credits[warp] > IBUF_DEPTH)
-          gzws_tb_log::error($sformatf("warp %0d holds %0d fetch credits", warp, credits[warp]));
+          log.error($sformatf("warp %0d holds %0d fetch credits", warp, credits[warp]));
       end
       if (ctrl_valid) begin
         warp = int'(ctrl.warp);
         case (ctrl.cmd)
           FETCH_START, FETCH_REDIRECT: begin
             if (ctrl.cmd == FETCH_REDIRECT && (!started[warp] || stopped[warp]))
-              gzws_tb_log::error($sformatf("redirect of warp %0d that is not running", warp));
+              log.error($sformatf("redirect of warp %0d that is not running", warp));
             started[warp] = 1'b1;
             stopped[warp] = 1'b0;
             pc[warp] = ctrl.pc;
@@ -763,19 +809,45 @@ package gzws_tb_pkg;
             credits[warp] = 0;
             earliest[warp].delete();
           end
-          default: gzws_tb_log::error($sformatf("fetch command %0d is not defined", ctrl.cmd));
+          default: log.error($sformatf("fetch command %0d is not defined", ctrl.cmd));
         endcase
       end
     endfunction
   endclass
 
-  typedef struct {
-    writeback_t record;
-    longint ready;
-    bit injected;
-  } pending_record_t;
+  // Records that the module reads are kept out of classes that hold handles, because the
+  // generated C++ declares such records in the module's header, ahead of the handles' classes.
+  class gzws_tb_records #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    typedef gzws_ref_types#(CONFIG)::writeback_t writeback_t;
+    typedef gzws_ref_types#(CONFIG)::launch_beat_t launch_beat_t;
 
-  class gzws_tb_unit;
+    typedef struct {
+      writeback_t record;
+      longint ready;
+      bit injected;
+    } pending_record_t;
+
+    typedef struct {
+      launch_beat_t beat;
+      int launch_index;
+      bit intruder;
+      bit first_of_group;
+    } launch_item_t;
+  endclass
+
+  class gzws_tb_unit #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int NUM_WARPS = CONFIG.num_warps;
+    localparam int NUM_LANES = CONFIG.num_lanes;
+    typedef gzws_ref_types#(CONFIG)::dispatch_t dispatch_t;
+    typedef gzws_ref_types#(CONFIG)::writeback_t writeback_t;
+
+    typedef gzws_tb_records#(CONFIG)::pending_record_t pending_record_t;
+
+    gzws_tb_log log;
     int unit;
     int limit;
     int latency_min;
@@ -798,9 +870,10 @@ package gzws_tb_pkg;
     bit taken_now;
     pending_record_t taken_last;
 
-    function new(int unit_index, gzws_tb_random source);
+    function new(int unit_index, gzws_tb_random source, gzws_tb_log test_log);
       unit = unit_index;
       random = source;
+      log = test_log;
       limit = unit_credits(unit);
       latency_min = 1;
       latency_max = 6;
@@ -905,21 +978,29 @@ package gzws_tb_pkg;
         outstanding_warp[subwarp.tag.warp]++;
         last_accept = cycle;
         if (outstanding > limit)
-          gzws_tb_log::error(
-              $sformatf(
-              "unit %0d holds %0d sub-warps, above its limit of %0d", unit, outstanding, limit));
+          log.error($sformatf(
+                    "unit %0d holds %0d sub-warps, above its limit of %0d", unit, outstanding, limit
+                    ));
       end
     endfunction
   endclass
 
-  typedef struct {
-    launch_beat_t beat;
-    int launch_index;
-    bit intruder;
-    bit first_of_group;
-  } launch_item_t;
+  class gzws_tb_launch #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int NUM_WARPS = CONFIG.num_warps;
+    localparam int NUM_LANES = CONFIG.num_lanes;
+    localparam int NUM_REGS = CONFIG.num_regs;
+    localparam int ROWS = CONFIG.warp_width / CONFIG.num_lanes;
+    localparam int THREAD_COUNT_W = gzws_ref_types#(CONFIG)::THREAD_COUNT_W;
+    localparam int WG_SIZE_W = gzws_ref_types#(CONFIG)::WG_SIZE_W;
+    typedef gzws_ref_types#(CONFIG)::warp_t warp_t;
+    typedef gzws_ref_types#(CONFIG)::reg_t reg_t;
+    typedef gzws_ref_types#(CONFIG)::row_t row_t;
+    typedef gzws_ref_types#(CONFIG)::launch_beat_t launch_beat_t;
 
-  class gzws_tb_launch;
+    typedef gzws_tb_records#(CONFIG)::launch_item_t launch_item_t;
+
     launch_item_t items[$];
     launch_item_t current;
     bit valid;
@@ -958,8 +1039,8 @@ package gzws_tb_pkg;
       return beat;
     endfunction
 
-    static function void launch_beats(gzws_ref_launch launch, int launch_index, bit intruder,
-                                      bit first_of_group, ref launch_item_t beats[$]);
+    static function void launch_beats(gzws_ref_launch#(CONFIG) launch, int launch_index,
+                                      bit intruder, bit first_of_group, ref launch_item_t beats[$]);
       int register_count;
       int written;
       register_count = 0;
@@ -998,12 +1079,12 @@ package gzws_tb_pkg;
     endfunction
 
     // interleave puts the first header of the next workgroup inside a partly launched one
-    function int enqueue(gzws_ref_model model, bit interleave);
+    function int enqueue(gzws_ref_model#(CONFIG) model, bit interleave);
       int intruders;
       launch_item_t beats[$];
       intruders = 0;
       foreach (model.launches[index]) begin
-        gzws_ref_launch launch;
+        gzws_ref_launch #(CONFIG) launch;
         int size;
         launch = model.launches[index];
         size   = launch.workgroup_size;
@@ -1048,8 +1129,19 @@ package gzws_tb_pkg;
     endfunction
   endclass
 
-  class gzws_tb_checker;
-    gzws_ref_model model;
+  class gzws_tb_checker #(
+      config_t CONFIG = PACKAGE_CONFIG
+  );
+    localparam int NUM_WARPS = CONFIG.num_warps;
+    localparam int NUM_LANES = CONFIG.num_lanes;
+    typedef gzws_ref_types#(CONFIG)::lanes_t lanes_t;
+    typedef gzws_ref_types#(CONFIG)::lane_rows_t lane_rows_t;
+    typedef gzws_ref_types#(CONFIG)::fetch_ctrl_t fetch_ctrl_t;
+    typedef gzws_ref_types#(CONFIG)::dispatch_t dispatch_t;
+    typedef gzws_ref_types#(CONFIG)::done_t done_t;
+
+    gzws_tb_log log;
+    gzws_ref_model #(CONFIG) model;
     int slot_launch[NUM_WARPS];
     int launch_slot[$];
     int next_start;
@@ -1069,8 +1161,9 @@ package gzws_tb_pkg;
     int dispatched_after_stop;
     longint longest_wait;
 
-    function new(gzws_ref_model reference_model);
+    function new(gzws_ref_model#(CONFIG) reference_model, gzws_tb_log test_log);
       model = reference_model;
+      log = test_log;
       search_window = 64;
       reset();
     endfunction
@@ -1123,30 +1216,30 @@ package gzws_tb_pkg;
       case (ctrl.cmd)
         FETCH_START: begin
           if (launch_index >= 0) begin
-            gzws_tb_log::error($sformatf(
-                               "START of warp %0d that still runs launch %0d", slot, launch_index));
+            log.error($sformatf("START of warp %0d that still runs launch %0d", slot, launch_index
+                      ));
             return;
           end
           if (next_start >= model.warps.size()) begin
-            gzws_tb_log::error($sformatf("START of warp %0d without a launch", slot));
+            log.error($sformatf("START of warp %0d without a launch", slot));
             return;
           end
           launch_index = next_start++;
           slot_launch[slot] = launch_index;
           launch_slot[launch_index] = slot;
-          last_progress[launch_index] = gzws_tb_log::cycle;
+          last_progress[launch_index] = log.cycle;
           if (ctrl.pc != model.launches[launch_index].pc)
-            gzws_tb_log::error($sformatf(
-                               "START of launch %0d at pc %0d, expected %0d",
-                               launch_index,
-                               ctrl.pc,
-                               model.launches[launch_index].pc
-                               ));
+            log.error($sformatf(
+                      "START of launch %0d at pc %0d, expected %0d",
+                      launch_index,
+                      ctrl.pc,
+                      model.launches[launch_index].pc
+                      ));
         end
         FETCH_REDIRECT: begin
           int pointer;
           if (launch_index < 0) begin
-            gzws_tb_log::error($sformatf("REDIRECT of idle warp %0d", slot));
+            log.error($sformatf("REDIRECT of idle warp %0d", slot));
             return;
           end
           pointer = redirect_pointer[launch_index];
@@ -1154,9 +1247,9 @@ package gzws_tb_pkg;
                  model.warps[launch_index].redirects[pointer] != ctrl.pc)
           pointer++;
           if (pointer >= model.warps[launch_index].redirects.size())
-            gzws_tb_log::error(
-                $sformatf(
-                "REDIRECT of launch %0d to pc %0d is not in its trace", launch_index, ctrl.pc));
+            log.error($sformatf(
+                      "REDIRECT of launch %0d to pc %0d is not in its trace", launch_index, ctrl.pc
+                      ));
           else redirect_pointer[launch_index] = pointer + 1;
         end
         FETCH_STOP: if (launch_index >= 0) stopped[launch_index] = 1'b1;
@@ -1175,13 +1268,13 @@ package gzws_tb_pkg;
         if (waited > longest_wait) longest_wait = waited;
         if (limit > 0 && waited > longint'(limit) && !wait_reported[launch_index]) begin
           wait_reported[launch_index] = 1'b1;
-          gzws_tb_log::error($sformatf(
-                             "launch %0d (warp %0d) has waited %0d cycles for a dispatch at pc %0d",
-                             launch_index,
-                             launch_slot[launch_index],
-                             waited,
-                             model.warps[launch_index].exec[exec_pointer[launch_index]].instr.pc
-                             ));
+          log.error($sformatf(
+                    "launch %0d (warp %0d) has waited %0d cycles for a dispatch at pc %0d",
+                    launch_index,
+                    launch_slot[launch_index],
+                    waited,
+                    model.warps[launch_index].exec[exec_pointer[launch_index]].instr.pc
+                    ));
         end
       end
     endfunction
@@ -1197,9 +1290,9 @@ package gzws_tb_pkg;
     function void on_dispatch(longint cycle, int unit, dispatch_t subwarp);
       int slot;
       int launch_index;
-      gzws_ref_warp warp;
-      gzws_ref_instance occurrence;
-      gzws_ref_subwarp expected;
+      gzws_ref_warp #(CONFIG) warp;
+      gzws_ref_instance #(CONFIG) occurrence;
+      gzws_ref_subwarp #(CONFIG) expected;
       int expected_index;
       int shape_instance;
       int shape_index;
@@ -1211,8 +1304,8 @@ package gzws_tb_pkg;
       slot = int'(subwarp.tag.warp);
       launch_index = slot_launch[slot];
       if (launch_index < 0) begin
-        gzws_tb_log::error(
-            $sformatf("unit %0d: sub-warp of idle warp %0d at pc %0d", unit, slot, subwarp.pc));
+        log.error($sformatf("unit %0d: sub-warp of idle warp %0d at pc %0d", unit, slot, subwarp.pc
+                  ));
         return;
       end
       warp = model.warps[launch_index];
@@ -1230,7 +1323,7 @@ package gzws_tb_pkg;
       ) begin
         if (warp.exec[serial].remaining == 0 || warp.exec[serial].instr.pc != subwarp.pc) continue;
         foreach (warp.exec[serial].subwarps[index]) begin
-          gzws_ref_subwarp candidate;
+          gzws_ref_subwarp #(CONFIG) candidate;
           candidate = warp.exec[serial].subwarps[index];
           if (candidate.seen || candidate.lane_valid != subwarp.lane_valid ||
               candidate.lane_row != subwarp.lane_row)
@@ -1253,61 +1346,61 @@ package gzws_tb_pkg;
         expected_index = shape_index;
       end
       if (occurrence == null) begin
-        gzws_tb_log::error($sformatf(
-                           "unit %0d: launch %0d (warp %0d) pc %0d %s matches no expected sub-warp",
-                           unit,
-                           launch_index,
-                           slot,
-                           subwarp.pc,
-                           lanes_text(
-                               subwarp.lane_valid, subwarp.lane_row
-                           )
-                           ));
+        log.error($sformatf(
+                  "unit %0d: launch %0d (warp %0d) pc %0d %s matches no expected sub-warp",
+                  unit,
+                  launch_index,
+                  slot,
+                  subwarp.pc,
+                  lanes_text(
+                      subwarp.lane_valid, subwarp.lane_row
+                  )
+                  ));
         return;
       end
 
       // fields
       if (int'(occurrence.instr.unit) != unit)
-        gzws_tb_log::error($sformatf(
-                           "launch %0d pc %0d: dispatched to unit %0d, expected %0d",
-                           launch_index,
-                           subwarp.pc,
-                           unit,
-                           occurrence.instr.unit
-                           ));
+        log.error($sformatf(
+                  "launch %0d pc %0d: dispatched to unit %0d, expected %0d",
+                  launch_index,
+                  subwarp.pc,
+                  unit,
+                  occurrence.instr.unit
+                  ));
       if (subwarp.opcode != occurrence.instr.opcode || subwarp.imm != occurrence.instr.imm)
-        gzws_tb_log::error($sformatf(
-                           "launch %0d pc %0d: opcode %h imm %h, expected %h %h",
-                           launch_index,
-                           subwarp.pc,
-                           subwarp.opcode,
-                           subwarp.imm,
-                           occurrence.instr.opcode,
-                           occurrence.instr.imm
-                           ));
+        log.error($sformatf(
+                  "launch %0d pc %0d: opcode %h imm %h, expected %h %h",
+                  launch_index,
+                  subwarp.pc,
+                  subwarp.opcode,
+                  subwarp.imm,
+                  occurrence.instr.opcode,
+                  occurrence.instr.imm
+                  ));
       if (subwarp.tag.dst_valid != (occurrence.instr.dst_valid && !occurrence.instr.branch) ||
           subwarp.tag.branch != occurrence.instr.branch ||
           (subwarp.tag.dst_valid && subwarp.tag.dst_reg != occurrence.instr.dst_reg))
-        gzws_tb_log::error($sformatf(
-                           "launch %0d pc %0d: tag %p does not match the instruction",
-                           launch_index,
-                           subwarp.pc,
-                           subwarp.tag
-                           ));
+        log.error($sformatf(
+                  "launch %0d pc %0d: tag %p does not match the instruction",
+                  launch_index,
+                  subwarp.pc,
+                  subwarp.tag
+                  ));
       for (int source = 0; source < NUM_SOURCES; source++) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if (subwarp.operand[source][lane] != expected.operand[source][lane])
-            gzws_tb_log::error($sformatf(
-                               "launch %0d (warp %0d) pc %0d row %0d lane %0d source %0d: operand %h, expected %h",
-                               launch_index,
-                               slot,
-                               subwarp.pc,
-                               subwarp.lane_row[lane],
-                               lane,
-                               source,
-                               subwarp.operand[source][lane],
-                               expected.operand[source][lane]
-                               ));
+            log.error($sformatf(
+                      "launch %0d (warp %0d) pc %0d row %0d lane %0d source %0d: operand %h, expected %h",
+                      launch_index,
+                      slot,
+                      subwarp.pc,
+                      subwarp.lane_row[lane],
+                      lane,
+                      source,
+                      subwarp.operand[source][lane],
+                      expected.operand[source][lane]
+                      ));
         end
       end
 
@@ -1317,13 +1410,13 @@ package gzws_tb_pkg;
         pointer = lsu_pointer[launch_index];
         if (pointer >= lsu_order[launch_index].size() ||
             lsu_order[launch_index][pointer] != occurrence.serial * 1024 + expected_index)
-          gzws_tb_log::error($sformatf(
-                             "launch %0d pc %0d: LSU sub-warp %0d of instruction %0d out of code order",
-                             launch_index,
-                             subwarp.pc,
-                             expected_index,
-                             occurrence.serial
-                             ));
+          log.error($sformatf(
+                    "launch %0d pc %0d: LSU sub-warp %0d of instruction %0d out of code order",
+                    launch_index,
+                    subwarp.pc,
+                    expected_index,
+                    occurrence.serial
+                    ));
         lsu_pointer[launch_index] = pointer + 1;
       end
 
@@ -1336,44 +1429,44 @@ package gzws_tb_pkg;
     function void on_done(done_t done, int outstanding);
       int slot;
       int launch_index;
-      gzws_ref_warp warp;
+      gzws_ref_warp #(CONFIG) warp;
       slot = int'(done.warp);
       launch_index = slot_launch[slot];
       if (launch_index < 0) begin
-        gzws_tb_log::error($sformatf("done for idle warp %0d", slot));
+        log.error($sformatf("done for idle warp %0d", slot));
         return;
       end
       warp = model.warps[launch_index];
       if (done.trapped != (warp.state == WARP_TRAPPED))
-        gzws_tb_log::error($sformatf(
-                           "launch %0d (warp %0d) done with trapped %0d, expected %0d",
-                           launch_index,
-                           slot,
-                           done.trapped,
-                           warp.state == WARP_TRAPPED
-                           ));
+        log.error($sformatf(
+                  "launch %0d (warp %0d) done with trapped %0d, expected %0d",
+                  launch_index,
+                  slot,
+                  done.trapped,
+                  warp.state == WARP_TRAPPED
+                  ));
       if (int'(done.workgroup) != warp.launch.workgroup)
-        gzws_tb_log::error($sformatf(
-                           "launch %0d done with workgroup %0d, expected %0d",
-                           launch_index,
-                           done.workgroup,
-                           warp.launch.workgroup
-                           ));
+        log.error($sformatf(
+                  "launch %0d done with workgroup %0d, expected %0d",
+                  launch_index,
+                  done.workgroup,
+                  warp.launch.workgroup
+                  ));
       if (exec_pointer[launch_index] != warp.exec.size())
-        gzws_tb_log::error($sformatf(
-                           "launch %0d (warp %0d) done before instruction %0d (pc %0d) was dispatched",
-                           launch_index,
-                           slot,
-                           exec_pointer[launch_index],
-                           warp.exec[exec_pointer[launch_index]].instr.pc
-                           ));
+        log.error($sformatf(
+                  "launch %0d (warp %0d) done before instruction %0d (pc %0d) was dispatched",
+                  launch_index,
+                  slot,
+                  exec_pointer[launch_index],
+                  warp.exec[exec_pointer[launch_index]].instr.pc
+                  ));
       if (outstanding != 0)
-        gzws_tb_log::error($sformatf(
-                           "launch %0d (warp %0d) done with %0d records outstanding",
-                           launch_index,
-                           slot,
-                           outstanding
-                           ));
+        log.error($sformatf(
+                  "launch %0d (warp %0d) done with %0d records outstanding",
+                  launch_index,
+                  slot,
+                  outstanding
+                  ));
       done_seen[launch_index] = 1'b1;
       done_count++;
       slot_launch[slot] = -1;

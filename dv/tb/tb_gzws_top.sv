@@ -1,9 +1,59 @@
 // records are passed whole and slot numbers are held in int variables, so parts go unread
 /* verilator lint_off UNUSEDSIGNAL */
-module tb_gzws_top;
-  import gzws_pkg::*;
+module tb_gzws_top
+  import gzws_pkg::CSR_ADDR_W;
+  import gzws_pkg::NUM_EXEC_UNITS;
+  import gzws_pkg::data_t;
+  import gzws_pkg::variant_e;
+  import gzws_pkg::VARIANT_C;
+  import gzws_pkg::UNIT_ALU;
+  import gzws_pkg::FETCH_START;
+  import gzws_pkg::TRAP_STACK_OVERFLOW;
+  import gzws_pkg::ERR_FETCH_NO_ENTRY;
+  import gzws_pkg::ERR_FETCH_DEAD_WARP;
+  import gzws_pkg::ERR_RECORD_IDLE_WARP;
+  import gzws_pkg::ERR_LAUNCH_BAD_HEADER;
+  import gzws_pkg::ERR_LAUNCH_GROUP_FULL;
+  import gzws_pkg::ERR_LAUNCH_BEAT_ORDER;
+  import gzws_pkg::ERR_LAUNCH_INTERLEAVED;
   import gzws_ref_model::*;
   import gzws_tb_pkg::*;
+#(
+    parameter int NUM_WARPS = gzws_pkg::NUM_WARPS,
+    parameter int WARP_WIDTH = gzws_pkg::WARP_WIDTH,
+    parameter int NUM_LANES = gzws_pkg::NUM_LANES,
+    parameter int NUM_BANKS = gzws_pkg::NUM_BANKS,
+    parameter int NUM_COLLECTORS = gzws_pkg::NUM_COLLECTORS,
+    parameter int NUM_REGS = gzws_pkg::NUM_REGS,
+    parameter int STACK_DEPTH = gzws_pkg::STACK_DEPTH,
+    parameter int GROUP_SIZE = gzws_pkg::GROUP_SIZE,
+    parameter variant_e VARIANT = gzws_pkg::VARIANT,
+    parameter int GROUP_WAIT_LIMIT = gzws_pkg::GROUP_WAIT_LIMIT,
+    parameter int CREDIT_WAIT_LIMIT = gzws_pkg::CREDIT_WAIT_LIMIT,
+    // an instance inside a larger testbench leaves the verdict and the end to its parent
+    parameter bit STANDALONE = 1'b1
+);
+
+  localparam config_t CONFIG = '{
+      num_warps: NUM_WARPS,
+      warp_width: WARP_WIDTH,
+      num_lanes: NUM_LANES,
+      num_banks: NUM_BANKS,
+      num_collectors: NUM_COLLECTORS,
+      num_regs: NUM_REGS,
+      stack_depth: STACK_DEPTH,
+      group_size: GROUP_SIZE,
+      variant: VARIANT
+  };
+
+  typedef gzws_ref_types#(CONFIG)::warp_t warp_t;
+  typedef gzws_ref_types#(CONFIG)::reg_t reg_t;
+  typedef gzws_ref_types#(CONFIG)::fetch_instr_t fetch_instr_t;
+  typedef gzws_ref_types#(CONFIG)::fetch_ctrl_t fetch_ctrl_t;
+  typedef gzws_ref_types#(CONFIG)::launch_beat_t launch_beat_t;
+  typedef gzws_ref_types#(CONFIG)::dispatch_t dispatch_t;
+  typedef gzws_ref_types#(CONFIG)::writeback_t writeback_t;
+  typedef gzws_ref_types#(CONFIG)::done_t done_t;
 
 
   localparam logic [CSR_ADDR_W-1:0] CSR_ID = 12'h000;
@@ -56,6 +106,16 @@ module tb_gzws_top;
   logic apb_pslverr;
   logic irq;
 
+  // gzws_top reads its configuration from gzws_pkg, so the testbench must agree with it
+  if (NUM_WARPS != gzws_pkg::NUM_WARPS || WARP_WIDTH != gzws_pkg::WARP_WIDTH ||
+      NUM_LANES != gzws_pkg::NUM_LANES || NUM_BANKS != gzws_pkg::NUM_BANKS ||
+      NUM_COLLECTORS != gzws_pkg::NUM_COLLECTORS || NUM_REGS != gzws_pkg::NUM_REGS ||
+      STACK_DEPTH != gzws_pkg::STACK_DEPTH || GROUP_SIZE != gzws_pkg::GROUP_SIZE ||
+      VARIANT != gzws_pkg::VARIANT || GROUP_WAIT_LIMIT != gzws_pkg::GROUP_WAIT_LIMIT ||
+      CREDIT_WAIT_LIMIT != gzws_pkg::CREDIT_WAIT_LIMIT) begin : g_package_mismatch
+    $error("the testbench parameters differ from the configuration in gzws_pkg");
+  end
+
   gzws_top dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -87,12 +147,13 @@ module tb_gzws_top;
       .irq(irq)
   );
 
+  gzws_tb_log log = new(STANDALONE ? "" : $sformatf("%m: "));
   gzws_tb_random random;
-  gzws_tb_fetch fetch;
-  gzws_tb_unit unit_models[NUM_EXEC_UNITS];
-  gzws_tb_launch launcher;
-  gzws_tb_checker scoreboard;
-  gzws_tb_kernel kernel;
+  gzws_tb_fetch #(CONFIG) fetch;
+  gzws_tb_unit #(CONFIG) unit_models[NUM_EXEC_UNITS];
+  gzws_tb_launch #(CONFIG) launcher;
+  gzws_tb_checker #(CONFIG) scoreboard;
+  gzws_tb_kernel #(CONFIG) kernel;
   int seed;
   int watchdog_limit;
   bit models_on;
@@ -130,19 +191,19 @@ module tb_gzws_top;
   // this block is a delayed driver, not a flop
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    gzws_tb_log::cycle++;
+    log.next_cycle();
     #2;
     if (rst_n && models_on) begin
-      fetch.drive(gzws_tb_log::cycle);
+      fetch.drive(log.cycle);
       fetch_instr_valid = fetch.valid;
       fetch_instr = fetch.payload;
       for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-        unit_models[unit].drive(gzws_tb_log::cycle);
+        unit_models[unit].drive(log.cycle);
         dispatch_ready[unit] = unit_models[unit].dispatch_ready;
         writeback_valid[unit] = unit_models[unit].presenting;
         writeback_record[unit] = unit_models[unit].presenting ? unit_models[unit].current.record : '0;
       end
-      launcher.drive(gzws_tb_log::cycle);
+      launcher.drive(log.cycle);
       launch_valid = launcher.valid;
       launch_beat  = launcher.valid ? launcher.current.beat : '0;
     end else if (!rst_n) begin
@@ -158,7 +219,7 @@ module tb_gzws_top;
     if (!rst_n) begin
       if (launch_ready || dispatch_valid != '0 || writeback_ready != '0 || fetch_ctrl_valid ||
           fetch_credit_valid || done_valid || apb_pready)
-        gzws_tb_log::error("a ready or valid output is high in reset");
+        log.error("a ready or valid output is high in reset");
     end else if (models_on) begin
       observe();
     end
@@ -174,12 +235,12 @@ module tb_gzws_top;
 
   function automatic void observe();
     longint cycle;
-    cycle = gzws_tb_log::cycle;
+    cycle = log.cycle;
 
     // handshake stability
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
       if (dispatch_waiting[unit] && (!dispatch_valid[unit] || dispatch_subwarp[unit] != dispatch_held[unit]))
-        gzws_tb_log::error($sformatf("unit %0d: dispatch withdrawn or changed before ready", unit));
+        log.error($sformatf("unit %0d: dispatch withdrawn or changed before ready", unit));
       dispatch_waiting[unit] = dispatch_valid[unit] && !dispatch_ready[unit];
       dispatch_held[unit] = dispatch_subwarp[unit];
     end
@@ -214,9 +275,9 @@ module tb_gzws_top;
       duplicated[launch_index] = 1'b1;
       duplicate_slot[unit] = slot;
       unit_models[unit].inject_record(unit_models[unit].taken_last.record);
-      gzws_tb_log::note(
-          $sformatf(
-          "unit %0d repeats the last record of launch %0d (warp %0d)", unit, launch_index, slot));
+      log.note($sformatf(
+               "unit %0d repeats the last record of launch %0d (warp %0d)", unit, launch_index, slot
+               ));
       duplicates++;
       if (unit_models[unit].taken_last.record.write) duplicate_writes++;
     end
@@ -229,8 +290,7 @@ module tb_gzws_top;
       beat_wait++;
       if (beat_wait > beat_wait_longest) beat_wait_longest = beat_wait;
       if (beat_wait_limit > 0 && beat_wait == beat_wait_limit + 1)
-        gzws_tb_log::error($sformatf(
-                           "a register beat has waited %0d cycles for launch_ready", beat_wait));
+        log.error($sformatf("a register beat has waited %0d cycles for launch_ready", beat_wait));
     end else begin
       beat_wait = 0;
     end
@@ -246,8 +306,8 @@ module tb_gzws_top;
     if (fetch_ctrl_valid && fetch_ctrl.cmd == FETCH_START)
       foreach (duplicate_slot[unit])
       if (duplicate_slot[unit] == int'(fetch_ctrl.warp))
-        gzws_tb_log::error(
-            $sformatf("warp %0d restarted before its repeated record was taken", fetch_ctrl.warp));
+        log.error($sformatf(
+                  "warp %0d restarted before its repeated record was taken", fetch_ctrl.warp));
     if (fetch_ctrl_valid) scoreboard.on_command(fetch_ctrl);
     scoreboard.check_waits(cycle, warp_wait_limit);
     fetch.observe(cycle, fetch_ctrl_valid, fetch_ctrl, fetch_credit_valid, fetch_credit_warp);
@@ -276,7 +336,7 @@ module tb_gzws_top;
       if (apb_pready) break;
       wait_cycles++;
       if (wait_cycles > 16) begin
-        gzws_tb_log::error($sformatf("APB access to %h never completes", address));
+        log.error($sformatf("APB access to %h never completes", address));
         break;
       end
     end
@@ -292,22 +352,21 @@ module tb_gzws_top;
   task automatic csr_read(input logic [CSR_ADDR_W-1:0] address, output logic [31:0] data);
     logic error;
     apb_transfer(1'b0, address, '0, data, error);
-    if (error) gzws_tb_log::error($sformatf("pslverr on read of %h", address));
+    if (error) log.error($sformatf("pslverr on read of %h", address));
   endtask
 
   task automatic csr_write(input logic [CSR_ADDR_W-1:0] address, input logic [31:0] data);
     logic [31:0] unused;
     logic error;
     apb_transfer(1'b1, address, data, unused, error);
-    if (error) gzws_tb_log::error($sformatf("pslverr on write of %h", address));
+    if (error) log.error($sformatf("pslverr on write of %h", address));
   endtask
 
   task automatic csr_expect(input logic [CSR_ADDR_W-1:0] address, input logic [31:0] expected,
                             input string name);
     logic [31:0] data;
     csr_read(address, data);
-    if (data !== expected)
-      gzws_tb_log::error($sformatf("%s reads %h, expected %h", name, data, expected));
+    if (data !== expected) log.error($sformatf("%s reads %h, expected %h", name, data, expected));
   endtask
 
   // reset of the block and every model
@@ -364,15 +423,15 @@ module tb_gzws_top;
     deepest = 0;
     foreach (kernel.model.warps[index])
     if (kernel.model.warps[index].deepest > deepest) deepest = kernel.model.warps[index].deepest;
-    gzws_tb_log::note($sformatf("deepest stack in the model %0d entries", deepest));
+    log.note($sformatf("deepest stack in the model %0d entries", deepest));
     if (deepest < kernel.knobs.get_int("min_stack_depth", 0))
-      gzws_tb_log::error($sformatf(
-                         "the model's deepest stack holds %0d entries, %0d expected",
-                         deepest,
-                         kernel.knobs.get_int(
-                             "min_stack_depth", 0
-                         )
-                         ));
+      log.error($sformatf(
+                "the model's deepest stack holds %0d entries, %0d expected",
+                deepest,
+                kernel.knobs.get_int(
+                    "min_stack_depth", 0
+                )
+                ));
   endfunction
 
   function automatic void load_memory();
@@ -383,17 +442,17 @@ module tb_gzws_top;
 
   // new kernel object from a file or from inline lines, model run included
   function automatic bit prepare_kernel(string path, string lines[$]);
-    kernel = new(seed);
+    kernel = new(seed, log);
     void'($value$plusargs("root=%s", kernel.root));
     kernel.name = path;
     if (lines.size() > 0) void'(kernel.load_lines(lines));
     else void'(kernel.load_file({kernel.root, "/", path}));
     if (kernel.failed) return 1'b0;
     kernel.model.run();
-    foreach (kernel.model.errors[index]) gzws_tb_log::error(kernel.model.errors[index]);
+    foreach (kernel.model.errors[index]) log.error(kernel.model.errors[index]);
     if (kernel.model.errors.size() > 0) return 1'b0;
     if (kernel.knobs.exists("min_stack_depth")) check_stack_depth();
-    scoreboard = new(kernel.model);
+    scoreboard = new(kernel.model, log);
     fetch.code = kernel.model.code;
     configure_models();
     return 1'b1;
@@ -411,22 +470,22 @@ module tb_gzws_top;
   // waits for every launch to complete, or for the watchdog
   task automatic wait_kernel(longint limit_cycle = -1);
     longint start;
-    start = gzws_tb_log::cycle;
+    start = log.cycle;
     while (!scoreboard.finished()) begin
       @(negedge clk);
-      if (limit_cycle >= 0 && gzws_tb_log::cycle >= limit_cycle) return;
-      if (gzws_tb_log::cycle - start > longint'(watchdog_limit)) begin
-        gzws_tb_log::error($sformatf(
-                           "watchdog: %0d of %0d launches started, %0d done, %0d sub-warps dispatched after %0d cycles",
-                           scoreboard.next_start,
-                           kernel.model.warps.size(),
-                           scoreboard.done_count,
-                           scoreboard.dispatched,
-                           watchdog_limit
-                           ));
+      if (limit_cycle >= 0 && log.cycle >= limit_cycle) return;
+      if (log.cycle - start > longint'(watchdog_limit)) begin
+        log.error($sformatf(
+                  "watchdog: %0d of %0d launches started, %0d done, %0d sub-warps dispatched after %0d cycles",
+                  scoreboard.next_start,
+                  kernel.model.warps.size(),
+                  scoreboard.done_count,
+                  scoreboard.dispatched,
+                  watchdog_limit
+                  ));
         return;
       end
-      if (gzws_tb_log::error_count > 20) return;
+      if (log.error_count > 20) return;
     end
     repeat (4) @(negedge clk);
   endtask
@@ -438,7 +497,7 @@ module tb_gzws_top;
       data_t seen;
       seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
       if (seen != kernel.model.memory[address]) begin
-        gzws_tb_log::error(
+        log.error(
             $sformatf(
             "memory %h holds %h, expected %h", address << 2, seen, kernel.model.memory[address]));
       end
@@ -446,8 +505,7 @@ module tb_gzws_top;
     end
     foreach (unit_models[LSU].memory_written[address]) begin
       if (!kernel.model.memory.exists(address))
-        gzws_tb_log::error($sformatf(
-                           "memory %h written, the model writes nothing there", address << 2));
+        log.error($sformatf("memory %h written, the model writes nothing there", address << 2));
     end
     foreach (kernel.check_regions[index]) begin
       for (int word = 0; word < kernel.check_regions[index].count; word++) begin
@@ -458,9 +516,9 @@ module tb_gzws_top;
         expected = kernel.model.memory.exists(address) ? kernel.model.memory[address] : '0;
         seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
         if (seen != expected)
-          gzws_tb_log::error(
-              $sformatf(
-              "checked region: memory %h holds %h, expected %h", address << 2, seen, expected));
+          log.error($sformatf(
+                    "checked region: memory %h holds %h, expected %h", address << 2, seen, expected
+                    ));
       end
     end
     foreach (kernel.digests[index]) begin
@@ -470,26 +528,26 @@ module tb_gzws_top;
         address = (kernel.digests[index].address >> 2) + word;
         seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
         if (seen != kernel.digests[index].words[word])
-          gzws_tb_log::error($sformatf(
-                             "%s word %0d: memory %h holds %h, expected %h",
-                             kernel.digests[index].path,
-                             word,
-                             address << 2,
-                             seen,
-                             kernel.digests[index].words[word]
-                             ));
+          log.error($sformatf(
+                    "%s word %0d: memory %h holds %h, expected %h",
+                    kernel.digests[index].path,
+                    word,
+                    address << 2,
+                    seen,
+                    kernel.digests[index].words[word]
+                    ));
         if (kernel.model.memory.exists(
                 address
             ) && kernel.model.memory[address] != kernel.digests[index].words[word])
-          gzws_tb_log::error($sformatf(
-                             "%s word %0d: the model gives %h",
-                             kernel.digests[index].path,
-                             word,
-                             kernel.model.memory[address]
-                             ));
+          log.error($sformatf(
+                    "%s word %0d: the model gives %h",
+                    kernel.digests[index].path,
+                    word,
+                    kernel.model.memory[address]
+                    ));
       end
     end
-    gzws_tb_log::note($sformatf("%0d memory words compared", compared));
+    log.note($sformatf("%0d memory words compared", compared));
   endfunction
 
   // trap record, error bits and irq against the model
@@ -509,30 +567,28 @@ module tb_gzws_top;
     csr_read(CSR_ERROR, errors);
     csr_read(CSR_IRQ_ENABLE, enable);
     if (errors != expected_errors)
-      gzws_tb_log::error($sformatf("ERROR reads %h, expected %h", errors, expected_errors));
+      log.error($sformatf("ERROR reads %h, expected %h", errors, expected_errors));
     if (status[0] != (traps.size() > 0) || status[1] != (traps.size() > 1))
-      gzws_tb_log::error($sformatf(
-                         "TRAP_STATUS reads %h with %0d traps expected", status, traps.size()));
+      log.error($sformatf("TRAP_STATUS reads %h with %0d traps expected", status, traps.size()));
     matched = traps.size() == 0;
     foreach (traps[index]) begin
-      gzws_ref_warp warp;
+      gzws_ref_warp #(CONFIG) warp;
       warp = kernel.model.warps[traps[index]];
       if (status[5:4] == warp.trap_cause && trap_pc == warp.trap_pc &&
           int'(trap_warp) == scoreboard.launch_slot[traps[index]])
         matched = 1'b1;
     end
     if (!matched)
-      gzws_tb_log::error($sformatf(
-                         "trap record cause %0d warp %0d pc %0d matches no trapped warp",
-                         status[5:4],
-                         trap_warp,
-                         trap_pc
-                         ));
+      log.error($sformatf(
+                "trap record cause %0d warp %0d pc %0d matches no trapped warp",
+                status[5:4],
+                trap_warp,
+                trap_pc
+                ));
     @(negedge clk);
     if (irq !== ((status[0] && enable[0]) || (errors != 0 && enable[1])))
-      gzws_tb_log::error(
-          $sformatf("irq %b with TRAP_STATUS %h ERROR %h IRQ_ENABLE %h", irq, status, errors, enable
-          ));
+      log.error($sformatf(
+                "irq %b with TRAP_STATUS %h ERROR %h IRQ_ENABLE %h", irq, status, errors, enable));
   endtask
 
   task automatic report_figures();
@@ -542,38 +598,35 @@ module tb_gzws_top;
     real target;
     csr_read(CSR_SUBWARPS, subwarps);
     if (int'(subwarps) != kernel.model.total_subwarps)
-      gzws_tb_log::error(
-          $sformatf(
-          "SUBWARPS reads %0d, the model issues %0d", subwarps, kernel.model.total_subwarps));
+      log.error($sformatf(
+                "SUBWARPS reads %0d, the model issues %0d", subwarps, kernel.model.total_subwarps));
     if (scoreboard.dispatched != kernel.model.total_subwarps)
-      gzws_tb_log::error($sformatf(
-                         "%0d sub-warps dispatched, the model issues %0d",
-                         scoreboard.dispatched,
-                         kernel.model.total_subwarps
-                         ));
+      log.error($sformatf(
+                "%0d sub-warps dispatched, the model issues %0d",
+                scoreboard.dispatched,
+                kernel.model.total_subwarps
+                ));
     span = scoreboard.last_dispatch - scoreboard.first_dispatch + 1;
     rate = span > 0 ? real'(subwarps) / real'(span) : 0.0;
-    gzws_tb_log::note($sformatf(
-                      "%0d sub-warps in %0d cycles from the first dispatch to the last, %0.4f a cycle",
-                      subwarps,
-                      span,
-                      rate
-                      ));
+    log.note($sformatf(
+             "%0d sub-warps in %0d cycles from the first dispatch to the last, %0.4f a cycle",
+             subwarps,
+             span,
+             rate
+             ));
     // a target is checked, and check_issue_rate is the older name of target_issue_rate
     if (kernel.knobs.exists("target_issue_rate") || kernel.knobs.exists("check_issue_rate")) begin
       target = kernel.knobs.get_real("target_issue_rate",
                                      kernel.knobs.get_real("check_issue_rate", 0.0));
       $display("FIGURE issue_rate=%0.3f target=%0.3f %0s", rate, target,
                rate >= target ? "MET" : "MISSED");
-      if (rate < target)
-        gzws_tb_log::error($sformatf("issue rate %0.4f is below %0.3f", rate, target));
+      if (rate < target) log.error($sformatf("issue rate %0.4f is below %0.3f", rate, target));
     end
     if (kernel.knobs.exists("target_slot_use")) begin
       target = kernel.knobs.get_real("target_slot_use", 0.0);
       $display("FIGURE slot_use=%0.3f target=%0.3f %0s", rate, target,
                rate >= target ? "MET" : "MISSED");
-      if (rate < target)
-        gzws_tb_log::error($sformatf("issue-slot use %0.4f is below %0.3f", rate, target));
+      if (rate < target) log.error($sformatf("issue-slot use %0.4f is below %0.3f", rate, target));
     end
   endtask
 
@@ -587,12 +640,12 @@ module tb_gzws_top;
     reset_at  = kernel.knobs.get_int("reset_at", -1);
     intruders = start_kernel();
     if (reset_at >= 0) begin
-      wait_kernel(gzws_tb_log::cycle + longint'(reset_at));
-      gzws_tb_log::note($sformatf(
-                        "reset under traffic, %0d of %0d launches done",
-                        scoreboard.done_count,
-                        kernel.model.warps.size()
-                        ));
+      wait_kernel(log.cycle + longint'(reset_at));
+      log.note($sformatf(
+               "reset under traffic, %0d of %0d launches done",
+               scoreboard.done_count,
+               kernel.model.warps.size()
+               ));
       apply_reset(3);
       intruders = start_kernel();
 
@@ -602,16 +655,15 @@ module tb_gzws_top;
         apb_transfer(1'b0, CSR_ID, '0, id, apb_error, 1'b1);
         begin
           @(negedge clk);
-          if (!launch_valid) gzws_tb_log::error("no launch beat in the first cycle after reset");
-          if (launch_ready) gzws_tb_log::error("launch beat taken in the first cycle after reset");
+          if (!launch_valid) log.error("no launch beat in the first cycle after reset");
+          if (launch_ready) log.error("launch beat taken in the first cycle after reset");
           @(negedge clk);
-          if (!launch_ready)
-            gzws_tb_log::error("launch beat not taken in the second cycle after reset");
+          if (!launch_ready) log.error("launch beat not taken in the second cycle after reset");
         end
       join
       if (apb_error || id != ID_VALUE)
-        gzws_tb_log::error(
-            $sformatf("APB read in the first cycle after reset: %h, pslverr %b", id, apb_error));
+        log.error($sformatf("APB read in the first cycle after reset: %h, pslverr %b", id, apb_error
+                  ));
     end
     wait_kernel();
     report_bounds();
@@ -626,29 +678,27 @@ module tb_gzws_top;
 
   function automatic void report_bounds();
     int after_stop_minimum;
-    gzws_tb_log::note($sformatf(
-                      "longest wait for a dispatch %0d cycles, longest register-beat wait %0d cycles",
-                      scoreboard.longest_wait,
-                      beat_wait_longest
-                      ));
-    gzws_tb_log::note(
-        $sformatf(
-        "%0d sub-warps dispatched after their warp's STOP", scoreboard.dispatched_after_stop));
+    log.note($sformatf(
+             "longest wait for a dispatch %0d cycles, longest register-beat wait %0d cycles",
+             scoreboard.longest_wait,
+             beat_wait_longest
+             ));
+    log.note($sformatf(
+             "%0d sub-warps dispatched after their warp's STOP", scoreboard.dispatched_after_stop));
     after_stop_minimum = kernel.knobs.get_int("min_dispatch_after_stop", 0);
     if (scoreboard.dispatched_after_stop < after_stop_minimum)
-      gzws_tb_log::error($sformatf(
-                         "%0d sub-warps dispatched after their warp's STOP, at least %0d expected",
-                         scoreboard.dispatched_after_stop,
-                         after_stop_minimum
-                         ));
+      log.error($sformatf(
+                "%0d sub-warps dispatched after their warp's STOP, at least %0d expected",
+                scoreboard.dispatched_after_stop,
+                after_stop_minimum
+                ));
     if (duplicate_last) begin
-      gzws_tb_log::note($sformatf(
-                        "%0d last records repeated, %0d of them with a register write",
-                        duplicates,
-                        duplicate_writes
-                        ));
-      if (duplicate_writes == 0)
-        gzws_tb_log::error("no last record with a register write was repeated");
+      log.note($sformatf(
+               "%0d last records repeated, %0d of them with a register write",
+               duplicates,
+               duplicate_writes
+               ));
+      if (duplicate_writes == 0) log.error("no last record with a register write was repeated");
     end
   endfunction
 
@@ -825,14 +875,13 @@ module tb_gzws_top;
     wait_cycles(4);
     csr_read(CSR_ERROR, errors);
     if (errors != (32'h1 << error_bit))
-      gzws_tb_log::error($sformatf(
-                         "%s: ERROR reads %h, expected %h", name, errors, 32'h1 << error_bit));
+      log.error($sformatf("%s: ERROR reads %h, expected %h", name, errors, 32'h1 << error_bit));
     @(negedge clk);
-    if (irq !== 1'b1) gzws_tb_log::error($sformatf("%s: irq low with an error pending", name));
+    if (irq !== 1'b1) log.error($sformatf("%s: irq low with an error pending", name));
     csr_write(CSR_ERROR, 32'h1 << error_bit);
     csr_expect(CSR_ERROR, 32'h0, {name, ": ERROR after clearing"});
     @(negedge clk);
-    if (irq !== 1'b0) gzws_tb_log::error($sformatf("%s: irq high after clearing", name));
+    if (irq !== 1'b0) log.error($sformatf("%s: irq high after clearing", name));
   endtask
 
   task automatic wait_started(int launch_count);
@@ -842,15 +891,14 @@ module tb_gzws_top;
       @(negedge clk);
       guard++;
     end
-    if (scoreboard.next_start < launch_count) gzws_tb_log::error("launch never started");
+    if (scoreboard.next_start < launch_count) log.error("launch never started");
   endtask
 
   task automatic expect_no_start(int cycles, string name);
     int started;
     started = scoreboard.next_start;
     wait_cycles(cycles);
-    if (scoreboard.next_start != started)
-      gzws_tb_log::error($sformatf("%s: dropped launch started", name));
+    if (scoreboard.next_start != started) log.error($sformatf("%s: dropped launch started", name));
   endtask
 
   // protocol errors
@@ -864,8 +912,7 @@ module tb_gzws_top;
     instr.instr.dst_reg = reg_t'(1);
     fetch.inject(instr);
     expect_no_start(8, "dead warp");
-    if (scoreboard.dispatched != 0)
-      gzws_tb_log::error("instruction for a dead warp was dispatched");
+    if (scoreboard.dispatched != 0) log.error("instruction for a dead warp was dispatched");
     expect_error_bit(ERR_FETCH_DEAD_WARP, "dead warp");
     run_named("basic");
   endtask
@@ -887,7 +934,7 @@ module tb_gzws_top;
       guard++;
     end
     if (guard >= 500) begin
-      gzws_tb_log::error("the instruction buffer never fills");
+      log.error("the instruction buffer never fills");
       return;
     end
     wait_cycles(6);
@@ -918,8 +965,7 @@ module tb_gzws_top;
       @(negedge clk);
       guard++;
     end
-    if (unit_models[1].taken_records == 0)
-      gzws_tb_log::error("record for an idle warp is never taken");
+    if (unit_models[1].taken_records == 0) log.error("record for an idle warp is never taken");
     expect_error_bit(ERR_RECORD_IDLE_WARP, "idle record");
     run_named("basic");
   endtask
@@ -944,7 +990,7 @@ module tb_gzws_top;
     string lines[$];
     int position;
     for (int index = 0; index < 4; index++) begin
-      push_beat(gzws_tb_launch::header(0, counts[index], 1, sizes[index], 1'b0));
+      push_beat(launcher.header(0, counts[index], 1, sizes[index], 1'b0));
       push_beat(register_beat(1, 1'b1));
       expect_no_start(12, "bad header");
       expect_error_bit(ERR_LAUNCH_BAD_HEADER, $sformatf(
@@ -959,7 +1005,7 @@ module tb_gzws_top;
     foreach (launcher.items[item]) if (launcher.items[item].launch_index == 1) position = item;
     launcher.items.insert(position,
                           '{
-                              beat: gzws_tb_launch::header(0, 8, 0, 3, 1'b1),
+                              beat: launcher.header(0, 8, 0, 3, 1'b1),
                               launch_index: -1,
                               intruder: 1'b1,
                               first_of_group: 1'b0
@@ -977,7 +1023,7 @@ module tb_gzws_top;
     unit_models[LSU].hold = 1'b1;
     void'(start_kernel());
     wait_started(1);
-    push_beat(gzws_tb_launch::header(0, 16, 0, 1, 1'b0));
+    push_beat(launcher.header(0, 16, 0, 1, 1'b0));
     push_beat(register_beat(1, 1'b1));
     expect_no_start(12, "group full");
     expect_error_bit(ERR_LAUNCH_GROUP_FULL, "group full");
@@ -1002,7 +1048,7 @@ module tb_gzws_top;
     position = 2;
     launcher.items.insert(position,
                           '{
-                              beat: gzws_tb_launch::header(0, 8, 0, 1, 1'b1),
+                              beat: launcher.header(0, 8, 0, 1, 1'b1),
                               launch_index: -1,
                               intruder: 1'b1,
                               first_of_group: 1'b0
@@ -1038,19 +1084,18 @@ module tb_gzws_top;
     csr_expect(CSR_WARP_LIVE, 32'h0, "WARP_LIVE after reset");
     csr_expect(CSR_SUBWARPS, 32'h0, "SUBWARPS after reset");
     apb_transfer(1'b0, CSR_UNMAPPED, '0, data, error);
-    if (!error || data != 0) gzws_tb_log::error("no pslverr or non-zero data on an unmapped read");
+    if (!error || data != 0) log.error("no pslverr or non-zero data on an unmapped read");
     apb_transfer(1'b0, CSR_ID + 12'h2, '0, data, error);
-    if (!error)
-      gzws_tb_log::error("no pslverr on a read at an offset that is not a multiple of four");
+    if (!error) log.error("no pslverr on a read at an offset that is not a multiple of four");
     apb_transfer(1'b1, CSR_UNMAPPED, 32'hFFFF_FFFF, data, error);
-    if (!error) gzws_tb_log::error("no pslverr on an unmapped write");
+    if (!error) log.error("no pslverr on an unmapped write");
     csr_write(CSR_ID, 32'h0);
     csr_expect(CSR_ID, ID_VALUE, "ID after a write");
     csr_write(CSR_IRQ_ENABLE, 32'h0);
     csr_expect(CSR_IRQ_ENABLE, 32'h0, "IRQ_ENABLE written 0");
     csr_write(CSR_IRQ_ENABLE, 32'h3);
     csr_expect(CSR_IRQ_ENABLE, 32'h3, "IRQ_ENABLE written 3");
-    if (irq !== 1'b0) gzws_tb_log::error("irq high with nothing pending");
+    if (irq !== 1'b0) log.error("irq high with nothing pending");
   endtask
 
   task automatic test_csr_counters();
@@ -1066,9 +1111,8 @@ module tb_gzws_top;
     wait_cycles(20);
     csr_read(CSR_IDLE_CYCLES, idle_second);
     if (idle_second != idle_first)
-      gzws_tb_log::error(
-          $sformatf("IDLE_CYCLES counts with no warp live (%0d then %0d)", idle_first, idle_second
-          ));
+      log.error($sformatf(
+                "IDLE_CYCLES counts with no warp live (%0d then %0d)", idle_first, idle_second));
 
     // live mask and idle count while a warp waits on the LSU
     kernel_lines("stall_lsu", lines);
@@ -1079,19 +1123,19 @@ module tb_gzws_top;
     wait_cycles(30);
     csr_read(CSR_WARP_LIVE, live);
     if (live != (32'h1 << scoreboard.launch_slot[0]))
-      gzws_tb_log::error(
-          $sformatf("WARP_LIVE reads %h with warp %0d running", live, scoreboard.launch_slot[0]));
+      log.error($sformatf(
+                "WARP_LIVE reads %h with warp %0d running", live, scoreboard.launch_slot[0]));
     csr_read(CSR_IDLE_CYCLES, idle_first);
     wait_cycles(20);
     csr_read(CSR_IDLE_CYCLES, idle_second);
     if (idle_second < idle_first + 20)
-      gzws_tb_log::error(
-          $sformatf(
-          "IDLE_CYCLES grows from %0d to %0d over 23 stalled cycles", idle_first, idle_second));
+      log.error($sformatf(
+                "IDLE_CYCLES grows from %0d to %0d over 23 stalled cycles", idle_first, idle_second
+                ));
     csr_write(CSR_IDLE_CYCLES, 32'h5);
     csr_read(CSR_IDLE_CYCLES, idle_first);
     if (idle_first > 8)
-      gzws_tb_log::error($sformatf("IDLE_CYCLES reads %0d three cycles after a write", idle_first));
+      log.error($sformatf("IDLE_CYCLES reads %0d three cycles after a write", idle_first));
     unit_models[LSU].hold = 1'b0;
     wait_kernel();
     csr_expect(CSR_WARP_LIVE, 32'h0, "WARP_LIVE after the warp is done");
@@ -1114,25 +1158,24 @@ module tb_gzws_top;
 
     // irq follows IRQ_ENABLE
     @(negedge clk);
-    if (irq !== 1'b1) gzws_tb_log::error("irq low with a trap pending");
+    if (irq !== 1'b1) log.error("irq low with a trap pending");
     csr_write(CSR_IRQ_ENABLE, 32'h2);
     @(negedge clk);
-    if (irq !== 1'b0) gzws_tb_log::error("irq high with traps disabled");
+    if (irq !== 1'b0) log.error("irq high with traps disabled");
     csr_write(CSR_IRQ_ENABLE, 32'h3);
     @(negedge clk);
-    if (irq !== 1'b1) gzws_tb_log::error("irq low with traps enabled again");
+    if (irq !== 1'b1) log.error("irq low with traps enabled again");
     csr_write(CSR_TRAP_STATUS, 32'h3);
     csr_read(CSR_TRAP_STATUS, status);
-    if (status[1:0] != 2'b00)
-      gzws_tb_log::error($sformatf("TRAP_STATUS reads %h after clearing", status));
+    if (status[1:0] != 2'b00) log.error($sformatf("TRAP_STATUS reads %h after clearing", status));
     @(negedge clk);
-    if (irq !== 1'b0) gzws_tb_log::error("irq high after the trap is cleared");
+    if (irq !== 1'b0) log.error("irq high after the trap is cleared");
 
     // a fresh trap is recorded after the clear
     run_named("overflow", 1'b0);
     csr_read(CSR_TRAP_STATUS, status);
     if (status[1:0] != 2'b01 || status[5:4] != TRAP_STACK_OVERFLOW)
-      gzws_tb_log::error($sformatf("TRAP_STATUS reads %h after an overflow trap", status));
+      log.error($sformatf("TRAP_STATUS reads %h after an overflow trap", status));
   endtask
 
   // resets
@@ -1146,7 +1189,7 @@ module tb_gzws_top;
     rst_n = 1'b0;
     models_on = 1'b0;
     launch_valid = 1'b1;
-    launch_beat = gzws_tb_launch::header(0, 8, 0, 1, 1'b1);
+    launch_beat = launcher.header(0, 8, 0, 1, 1'b1);
     apb_psel = 1'b1;
     apb_paddr = CSR_ID;
     repeat (2) @(posedge clk);
@@ -1164,9 +1207,9 @@ module tb_gzws_top;
     models_on = 1'b1;
     wait_cycles(4);
     if (launcher.headers_taken != 0 || scoreboard.next_start != 0)
-      gzws_tb_log::error("a launch beat offered in reset was taken");
+      log.error("a launch beat offered in reset was taken");
     csr_read(CSR_ID, data);
-    if (data != ID_VALUE) gzws_tb_log::error($sformatf("ID reads %h after reset", data));
+    if (data != ID_VALUE) log.error($sformatf("ID reads %h after reset", data));
     run_named("basic");
   endtask
 
@@ -1199,15 +1242,15 @@ module tb_gzws_top;
       begin
         @(negedge clk);
         ready_first = launch_valid && launch_ready;
-        if (!launch_valid) gzws_tb_log::error("launch beat not presented in the first cycle");
+        if (!launch_valid) log.error("launch beat not presented in the first cycle");
         @(negedge clk);
         ready_second = launch_valid && launch_ready;
       end
     join
-    if (ready_first) gzws_tb_log::error("launch beat taken in the first cycle after reset");
-    if (!ready_second) gzws_tb_log::error("launch beat not taken in the second cycle after reset");
+    if (ready_first) log.error("launch beat taken in the first cycle after reset");
+    if (!ready_second) log.error("launch beat not taken in the second cycle after reset");
     if (error || data != ID_VALUE)
-      gzws_tb_log::error($sformatf("APB read in the first cycle: %h, pslverr %b", data, error));
+      log.error($sformatf("APB read in the first cycle: %h, pslverr %b", data, error));
     wait_kernel();
     if (!scoreboard.finished()) return;
     check_memory();
@@ -1226,7 +1269,7 @@ module tb_gzws_top;
     string path;
     case (test_name)
       "kernel": begin
-        if (!$value$plusargs("kernel=%s", path)) gzws_tb_log::error("+kernel=PATH is missing");
+        if (!$value$plusargs("kernel=%s", path)) log.error("+kernel=PATH is missing");
         else run_kernel(path, '{});
       end
       "basic": run_named("basic");
@@ -1247,13 +1290,13 @@ module tb_gzws_top;
       "reset_alone": test_reset_alone();
       "reset_first_cycle": test_reset_first_cycle();
       "reset_traffic": test_reset_traffic();
-      default: gzws_tb_log::error({"unknown test ", test_name});
+      default: log.error({"unknown test ", test_name});
     endcase
   endtask
 
   // a bound assertion stops the simulation before the test can report
   final begin
-    if (!test_reported) $display("FAIL: simulation stopped before the test ended");
+    if (!test_reported) $display("%sFAIL: simulation stopped before the test ended", log.prefix);
   end
 
   initial begin
@@ -1263,27 +1306,30 @@ module tb_gzws_top;
     // diagnosis only: lets the model checks run past a failing bound assertion
     if ($test$plusargs("assert_off")) $assertoff;
     random = new(longint'(seed));
-    fetch  = new(random);
-    foreach (unit_models[unit]) unit_models[unit] = new(unit, random);
+    fetch  = new(random, log);
+    foreach (unit_models[unit]) unit_models[unit] = new(unit, random, log);
     launcher = new(random);
-    kernel = new(seed);
-    scoreboard = new(kernel.model);
+    kernel = new(seed, log);
+    scoreboard = new(kernel.model, log);
     watchdog_limit = 200000;
     models_on = 1'b0;
     ready_low_cycles = 0;
     duplicates = 0;
     duplicate_writes = 0;
     beat_wait_longest = 0;
-    gzws_tb_log::cycle = 0;
-    gzws_tb_log::error_count = 0;
     apply_reset(5);
     run_test();
     test_reported = 1'b1;
-    if (gzws_tb_log::error_count == 0) begin
+    if (!STANDALONE) begin
+      if (log.error_count == 0) log.note({"test ", test_name, " passed"});
+      else
+        log.note($sformatf(
+                 "test %s failed: %s (%0d errors)", test_name, log.first_error, log.error_count));
+    end else if (log.error_count == 0) begin
       $display("PASS");
       $finish;
     end else begin
-      $display("FAIL: %s (%0d errors)", gzws_tb_log::first_error, gzws_tb_log::error_count);
+      $display("FAIL: %s (%0d errors)", log.first_error, log.error_count);
       $fatal(1, "test %s seed %0d failed", test_name, seed);
     end
   end
