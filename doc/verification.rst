@@ -1154,6 +1154,10 @@ follow the sizes. While ``gzws_top`` reads its configuration from
 ``gzws_pkg``, elaboration stops with an error when the testbench parameters
 differ from it.
 
+A planned test, ``tb_gzws_two_builds``, runs one test on build R and build C
+side by side in one simulation, each against its own model. It needs
+``gzws_top`` to take the same parameters, so no list or target runs it yet.
+
 Parameter sweep
 ~~~~~~~~~~~~~~~
 
