@@ -200,8 +200,24 @@ Whole-top layout
      -
 
 This layout is of the RTL before the scheduler's two-level pick, the held
-fetch credits and the lane-by-lane launch writes. The current RTL has not been
-laid out.
+fetch credits and the lane-by-lane launch writes. A run on the RTL of commit
+2b476a3 gave the figures below and was stopped in the second iteration of
+detailed routing, so it has no sign-off result. Its first routing iteration
+ended with 17,505 violations, close to the 16,357 of the run that passed.
+
+.. list-table:: Whole top of build R at the layout sizes (``make pnr``, RTL of commit 2b476a3, stopped)
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+   * - cells after synthesis
+     - 58,039
+   * - worst setup and hold slack after global route
+     - +454.1 ps, +10.6 ps
+   * - violations after the first detailed-routing iteration
+     - 17,505
+   * - run time of global route, 8 threads
+     - 42 min
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -218,8 +234,9 @@ library's flop tables as blocking updates in one block, and a flop could then
 take the value that its upstream flop loads at the same edge. Icarus keeps the
 library's own cell models.
 
-On the netlist of the layout above (commit e7a3923) the kernel passed, and in
-Icarus every control output was known 25 cycles after reset.
+On the synthesized netlist of the layout build of commit 2b476a3 the kernel
+passed (3,617 memory words compared), and in Icarus every control output was
+known 25 cycles after reset.
 
 Cells by unit
 -------------

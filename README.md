@@ -81,13 +81,16 @@ make lint test elab
 
 `make lint` runs Verilator -Wall and slang on both builds. `make test` builds
 the unit testbenches and one top-level testbench per build that the test lists
-name, runs every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`,
+name (the shipped builds and the unit testbenches with line and cover-point
+coverage, the test builds of `dv/tests/builds.list` without), runs every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`,
 and ends with a line `N passed, N failed`. A test named in
 `dv/tests/known_failing.list` is reported with its reason and is not counted
 as failed. `make elab` reads both builds into Yosys and fails on any latch,
 combinational loop, undriven wire or multiply driven net. CI (`.ci/run`) also
 runs `make formal`, `make coverage` and `make mutants`, and prints every stage
-with its wall and processor time. `make perf-seeds`, `make perf-groups` and
+with its wall and processor time. `make coverage` fails when a figure is below its
+target, when an exclusion no longer matches its line, or when the data of a
+run is missing. `make perf-seeds`, `make perf-groups` and
 `make sweep` run outside CI, and so do `make synth`, `make pnr`, `make cells`
 and `make gate`, which use the OpenROAD flow. `make synth` synthesizes both
 builds at full size. `make pnr` lays out the whole top of variant R at the
@@ -115,14 +118,11 @@ the test lists, and a kernel that misses a target it sets fails. The
 | collect latency median and 99th percentile in the operand-path testbench, writes on half of the cycles | 2 and 6 | 2 and 4 | 2 and 4 | | `make test` (`operand`, `operand_c`) | |
 | sub-warp rate of the operand path alone | 0.9 | 0.995 | 1.000 | | `make test` (`operand`, `operand_c`) | |
 | issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 96.6 % | 95.8 % | | `make test` (`perf_slot_use`) | |
-| issue rate over seeds 32 to 41, full masks (lowest, median, highest) | 0.9 | 0.9992, 0.9994, 0.9996 | 0.9990, 0.9991, 0.9996 | 0.9989, 0.9991, 0.9993 | `make perf-seeds` | e7a3923 |
-| the same, one-row masks | 0.9 | 0.960, 0.965, 0.979 | 0.956, 0.962, 0.966 | 0.954, 0.959, 0.966 | `perf_issue_row` at each seed | 0f82261 |
-| the same, scattered masks | 0.9 | 0.9983, 0.9985, 0.9986 | 0.931, 0.944, 0.951 | 0.920, 0.925, 0.936 | `make perf-seeds` (R), `perf_issue_scattered` at each seed (C) | e7a3923 (R), 0f82261 (C) |
-| highest collect latency median over the same seeds, full, one-row and scattered masks | 2 (the kernels' own check) | 2, 3, 1 | 2, 3, 4 | 2, 3, 4 | as the rates | as the rates |
-| highest collect latency 99th percentile over the same seeds | 6 cycles or less | 4, 5, 3 | 4, 5, 5 | 4, 5, 5 | as the rates | as the rates |
-| issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 1.000, 0.999 | | `make perf-groups` | 0408185 |
-| the same, one-row masks | 0.9 | | 0.934, 0.936, 0.941, 0.945 | | `make perf-groups` | 0408185 |
-| the same, scattered masks | 0.9 | | 0.906, 0.908, 0.907, 0.901 | | `make perf-groups` | 0408185 |
+| issue rate, collect-latency median and 99th percentile over seeds 32 to 41 | 0.9, and 2 and 6 | see the seed-set table below | | | `make perf-seeds` | |
+| issue rate at fetch-group size 1, full, one-row and scattered masks | 0.9 | | 0.999, 0.961, 0.951 | | `make perf-groups` | 2b476a3 |
+| issue rate at fetch-group sizes 2, 4 and 16, full masks | 0.9 | | 0.999, 1.000, 0.999 | | `make perf-groups` | 0408185 |
+| the same, one-row masks | 0.9 | | 0.936, 0.941, 0.945 | | `make perf-groups` | 0408185 |
+| the same, scattered masks | 0.9 | | 0.908, 0.907, 0.901 | | `make perf-groups` | 0408185 |
 | issue rate with two banks per lane, full and one-row masks | none (two single-port banks bound it at 0.67) | 0.656 and 0.619 | | | `make sweep` (`two_banks`) | 43b5452 |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) | |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) | |
@@ -133,8 +133,24 @@ the test lists, and a kernel that misses a target it sets fails. The
 | mutants of the 37 rows, every row not gone killed or resolved | at most two waived | 29 killed (M029 in a run of its own), 2 proved equivalent by eqy (M026, M028), none waived, 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | e7a3923 (R), b2046d9 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed | | | `make pnr` (`doc/physical.rst`) | e7a3923 |
-| kernel `random_sixteen` on the synthesized layout netlist, and every control output known after reset from X | passes | passed | | | `make gate` | e7a3923 |
+| kernel `random_sixteen` on the synthesized layout netlist, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
 | CI wall time in a clean clone, 8 cores | half an hour | 1561 s in all, test 982 s, coverage 1 s, mutants 578 s, and beside them lint 33 s, elab 147 s, formal 523 s | | | `.ci/run` | |
+
+The seed sets of `make perf-seeds` give the lowest, median and highest figure
+of each stream over the seeds run. A dash marks a stream not run on that
+commit.
+
+| Stream | Build | Seeds run | Issue rate | Collect-latency median | Collect-latency 99th percentile | RTL |
+|---|---|---|---|---|---|---|
+| full masks | R | 32, 33 | 0.9992, 0.9993, 0.9994 | 2, 2, 2 | 4, 4, 4 | 2b476a3 |
+| full masks | C | 32 to 41 | 0.9990, 0.9991, 0.9996 | highest 2 | highest 4 | e7a3923 |
+| full masks | C, four collectors | 32 to 41 | 0.9989, 0.9991, 0.9993 | highest 2 | highest 4 | e7a3923 |
+| one-row masks | R | 32 to 41 | 0.9595, 0.9641, 0.9785 | 2, 2, 3 | 5, 5, 5 | 2b476a3 |
+| one-row masks | C | 32 to 39 | 0.9597, 0.9649, 0.9663 | 2, 2, 3 | 5, 5, 5 | 2b476a3 |
+| one-row masks | C, four collectors | 32 to 41, one by one | 0.954, 0.959, 0.966 | highest 3 | highest 5 | 0f82261 |
+| scattered masks | R | 32 to 41 | 0.9983, 0.9985, 0.9986 | highest 1 | highest 3 | e7a3923 |
+| scattered masks | C | 32 to 41 | 0.9407, 0.9473, 0.9554 | 4, 4, 4 | 5, 5, 5 | 2b476a3 |
+| scattered masks | C, four collectors | 32 to 41 | 0.9350, 0.9402, 0.9430 | 3, 3, 3 | 5, 5, 5 | 2b476a3 |
 
 The collect-latency median of 2 is the specification's target at half
 writeback load. The `perf_seeds_*` kernels check it at full load as well, and
@@ -148,16 +164,16 @@ pass on the current RTL, and the layout that passed is of commit e7a3923.
 
 ## Known issues
 
-- `make pnr` has passed only on the RTL of commit e7a3923, before the two-level pick, the held fetch credits and the lane-by-lane launch writes, and `make synth` has not been run on the current RTL of either build.
+- `make pnr` has passed only on the RTL of commit e7a3923. A run on the RTL of commit 2b476a3 reached detailed routing (setup and hold slack +454.1 ps and +10.6 ps at the slow corner after global route, 17,505 violations after the first routing iteration, as in the run that passed) and was stopped in its second iteration, because it could not finish in the time available (`doc/physical.rst`). `make synth` has not been run on the current RTL of either build.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - The last `.ci/run` failed its test and coverage stages on the one-row seed-set runs, now listed as known failures, and its mutant stage on M029, now killed by the assertion `a_overdue_matches` in a run of its own. Only the test summary, the coverage report and M029 were run again, not `.ci/run` as a whole.
-- The collect-latency median at full writeback load is 3 on the one-row runs of both builds and 4 on the scattered runs of build C (3 at four collectors), above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make perf-seeds` and `make perf-groups` have not been run on the current RTL.
+- The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
+- `make perf-seeds` has run on the current RTL for the one-row stream on build R and on build C (seeds 32 to 39), the scattered stream on build C and at four collectors, and the full stream on build R at seeds 32 and 33 only. The other streams and `make perf-groups` at group sizes 2, 4 and 16 give figures of earlier RTL, as the results table states.
 - `make sweep` has not been run on the current RTL, and `max`, `one_row`, `sixteen_rows` and `odd_sizes` have not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` misses the kernel's own 99th-percentile check (8 against 6), a limit the specification sets for the shipped builds only, and is a known failure. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
-- The sizes are set by defines into the package, so one compile holds one configuration, and a build R and a build C instance cannot share one netlist.
-- The modules split out of the reconvergence unit (`gzws_rr_pick`, `gzws_reconv_report`, `gzws_reconv_merge`, `gzws_subwarp_count`) have no mutant rows, because no draw has been made on them since the split. Rows M022 to M025, whose text left with the split, are marked gone.
+- The sizes are moving from defines in the package to parameters of the modules. The scoreboard, launch unit, instruction buffer, former, dispatch stage, CSR block and the reconvergence unit with its blocks take them as parameters, from the top, which still reads them from the package, as the scheduler, collectors, bank arbiter, register file, operand path, write slots and writeback unit do. One netlist cannot yet hold a build R and a build C instance, and the two-instance testbench (`dv/tb/tb_gzws_two_builds.sv`) waits for the top to take the parameters.
+- The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
