@@ -209,10 +209,10 @@ ended with 17,505 violations, close to the 16,357 of the run that passed.
    :header-rows: 1
 
    * - Figure
-     - Slow corner (WC)
+     - Value
    * - cells after synthesis
      - 58,039
-   * - worst setup and hold slack after global route
+   * - worst setup and hold slack after global route, over both corners
      - +454.1 ps, +10.6 ps
    * - violations after the first detailed-routing iteration
      - 17,505
