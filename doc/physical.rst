@@ -148,11 +148,11 @@ Synthesis
      - Worst setup slack, slow corner, before placement
      - RTL
    * - R
-     - 395,705
-     - 142,412 µm²
+     - 398,767
+     - 142,806 µm²
      - 260
-     - +942.9 ps
-     - commit e7a3923
+     - +914.6 ps
+     - commit 2b476a3
    * - C
      - 603,785
      - 166,432 µm²
@@ -160,10 +160,13 @@ Synthesis
      - +943.0 ps
      - commit b2046d9
 
-In both builds the worst setup path runs from the scheduler's credit or
-reservation registers through the credit check and the pick into the credit
-counters. Technology mapping takes about 35 minutes for build R and 85 for
-build C. Neither build has been synthesized on the current RTL.
+In build R the worst setup path runs from a collector's pending-read register
+through the bank arbitration to the address pins of a register-bank macro. In
+build C it ran from the scheduler's credit or reservation registers through
+the credit check and the pick into the credit counters. Technology mapping takes about 35 minutes for build R and 85 for
+build C on an idle machine. Build C has not been synthesized since commit
+b2046d9, before the scheduler's two-level pick, the held fetch credits and the
+lane-by-lane launch writes.
 
 Whole-top layout
 ----------------

@@ -131,7 +131,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | test-plan cover points hit, both builds merged | all | 29 of 29 | | | `make coverage` | |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
 | mutants of the 37 rows, every row not gone killed or resolved | at most two waived | 29 killed (M029 in a run of its own), 2 proved equivalent by eqy (M026, M028), none waived, 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
-| full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | e7a3923 (R), b2046d9 (C) |
+| full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed | | | `make pnr` (`doc/physical.rst`) | e7a3923 |
 | kernel `random_sixteen` on the synthesized layout netlist, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
 | CI wall time in a clean clone, 8 cores | half an hour | 1561 s in all, test 982 s, coverage 1 s, mutants 578 s, and beside them lint 33 s, elab 147 s, formal 523 s | | | `.ci/run` | |
@@ -164,7 +164,7 @@ pass on the current RTL, and the layout that passed is of commit e7a3923.
 
 ## Known issues
 
-- `make pnr` has passed only on the RTL of commit e7a3923. A run on the RTL of commit 2b476a3 reached detailed routing (worst setup and hold slack +454.1 ps and +10.6 ps over both corners after global route, 17,505 violations after the first routing iteration, as in the run that passed) and was stopped in its second iteration, because it could not finish in the time available (`doc/physical.rst`). `make synth` has not been run on the current RTL of either build.
+- `make pnr` has passed only on the RTL of commit e7a3923. A run on the RTL of commit 2b476a3 reached detailed routing (worst setup and hold slack +454.1 ps and +10.6 ps over both corners after global route, 17,505 violations after the first routing iteration, as in the run that passed) and was stopped in its second iteration, because it could not finish in the time available (`doc/physical.rst`). `make synth` has not been run on build C since commit b2046d9.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - The last `.ci/run` failed its test and coverage stages on the one-row seed-set runs, now listed as known failures, and its mutant stage on M029, now killed by the assertion `a_overdue_matches` in a run of its own. Only the test summary, the coverage report and M029 were run again, not `.ci/run` as a whole.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
