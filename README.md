@@ -118,11 +118,10 @@ the test lists, and a kernel that misses a target it sets fails. The
 | collect latency median and 99th percentile in the operand-path testbench, writes on half of the cycles | 2 and 6 | 2 and 4 | 2 and 4 | | `make test` (`operand`, `operand_c`) | |
 | sub-warp rate of the operand path alone | 0.9 | 0.995 | 1.000 | | `make test` (`operand`, `operand_c`) | |
 | issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 96.6 % | 95.8 % | | `make test` (`perf_slot_use`) | |
-| issue rate, collect-latency median and 99th percentile over seeds 32 to 41 | 0.9, and 2 and 6 | see the seed-set table below | | | `make perf-seeds` | |
-| issue rate at fetch-group size 1, full, one-row and scattered masks | 0.9 | | 0.999, 0.961, 0.951 | | `make perf-groups` | 2b476a3 |
-| issue rate at fetch-group sizes 2, 4 and 16, full masks | 0.9 | | 0.999, 1.000, 0.999 | | `make perf-groups` | 0408185 |
-| the same, one-row masks | 0.9 | | 0.936, 0.941, 0.945 | | `make perf-groups` | 0408185 |
-| the same, scattered masks | 0.9 | | 0.908, 0.907, 0.901 | | `make perf-groups` | 0408185 |
+| issue rate, collect-latency median and 99th percentile over seeds 32 to 41 | 0.9, and 2 and 6 | see the seed-set table below | | | `make perf-seeds` | 2b476a3 |
+| issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 1.000 | | `make perf-groups` | 2b476a3 |
+| the same, one-row masks | 0.9 | | 0.961, 0.958, 0.958, 0.958 | | `make perf-groups` | 2b476a3 |
+| the same, scattered masks | 0.9 | | 0.951, 0.945, 0.947, 0.947 | | `make perf-groups` | 2b476a3 |
 | issue rate with two banks per lane, full and one-row masks | none (two single-port banks bound it at 0.67) | 0.656 and 0.619 | | | `make sweep` (`two_banks`) | 43b5452 |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) | |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) | |
@@ -130,27 +129,26 @@ the test lists, and a kernel that misses a target it sets fails. The
 | branch coverage of the RTL, both builds merged | 90 % | 100 % (485 of 485) | | | `make coverage` | |
 | test-plan cover points hit, both builds merged | all | 29 of 29 | | | `make coverage` | |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
-| mutants of the 37 rows, every row not gone killed or resolved | at most two waived | 29 killed (M029 in a run of its own), 2 proved equivalent by eqy (M026, M028), none waived, 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
+| mutants of the 49 rows, every row not gone killed or resolved | at most two waived | 40 killed, 2 proved equivalent by eqy (M026, M028), 1 waived (M046), 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed | | | `make pnr` (`doc/physical.rst`) | e7a3923 |
 | kernel `random_sixteen` on the synthesized layout netlist, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
-| CI wall time in a clean clone, 8 cores | half an hour | 1561 s in all, test 982 s, coverage 1 s, mutants 578 s, and beside them lint 33 s, elab 147 s, formal 523 s | | | `.ci/run` | |
+| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 2621 s and 12,721 s in all: test 1344 s (7264 s), then coverage 7 s (6 s) and mutants 1270 s (4254 s), and beside them lint 38 s (19 s), elab 218 s (210 s) and formal 723 s (968 s) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
-of each stream over the seeds run. A dash marks a stream not run on that
-commit.
+of each stream over the seeds run, on the RTL of commit 2b476a3.
 
-| Stream | Build | Seeds run | Issue rate | Collect-latency median | Collect-latency 99th percentile | RTL |
-|---|---|---|---|---|---|---|
-| full masks | R | 32, 33 | 0.9992, 0.9993, 0.9994 | 2, 2, 2 | 4, 4, 4 | 2b476a3 |
-| full masks | C | 32 to 41 | 0.9990, 0.9991, 0.9996 | highest 2 | highest 4 | e7a3923 |
-| full masks | C, four collectors | 32 to 41 | 0.9989, 0.9991, 0.9993 | highest 2 | highest 4 | e7a3923 |
-| one-row masks | R | 32 to 41 | 0.9595, 0.9641, 0.9785 | 2, 2, 3 | 5, 5, 5 | 2b476a3 |
-| one-row masks | C | 32 to 39 | 0.9597, 0.9649, 0.9663 | 2, 2, 3 | 5, 5, 5 | 2b476a3 |
-| one-row masks | C, four collectors | 32 to 41, one by one | 0.954, 0.959, 0.966 | highest 3 | highest 5 | 0f82261 |
-| scattered masks | R | 32 to 41 | 0.9983, 0.9985, 0.9986 | highest 1 | highest 3 | e7a3923 |
-| scattered masks | C | 32 to 41 | 0.9407, 0.9473, 0.9554 | 4, 4, 4 | 5, 5, 5 | 2b476a3 |
-| scattered masks | C, four collectors | 32 to 41 | 0.9350, 0.9402, 0.9430 | 3, 3, 3 | 5, 5, 5 | 2b476a3 |
+| Stream | Build | Seeds run | Issue rate | Collect-latency median | Collect-latency 99th percentile |
+|---|---|---|---|---|---|
+| full masks | R | 32 to 41 | 0.9991, 0.9994, 0.9996 | 2, 2, 2 | 4, 4, 4 |
+| full masks | C | 32 to 41 | 0.9991, 0.9995, 0.9996 | 2, 2, 2 | 4, 4, 4 |
+| full masks | C, four collectors | 32 to 41 | 0.9989, 0.9994, 0.9996 | 2, 2, 2 | 4, 4, 4 |
+| one-row masks | R | 32 to 41 | 0.9595, 0.9641, 0.9785 | 2, 2, 3 | 5, 5, 5 |
+| one-row masks | C | 32 to 41 | 0.9548, 0.9642, 0.9663 | 2, 2, 3 | 5, 5, 5 |
+| one-row masks | C, four collectors | 32 to 41 | 0.9595, 0.9636, 0.9670 | 2, 2, 2 | 5, 5, 5 |
+| scattered masks | R | 32 to 41 | 0.9980, 0.9983, 0.9985 | 1, 1, 1 | 3, 3, 3 |
+| scattered masks | C | 32 to 41 | 0.9407, 0.9473, 0.9554 | 4, 4, 4 | 5, 5, 5 |
+| scattered masks | C, four collectors | 32 to 41 | 0.9350, 0.9402, 0.9430 | 3, 3, 3 | 5, 5, 5 |
 
 The collect-latency median of 2 is the specification's target at half
 writeback load. The `perf_seeds_*` kernels check it at full load as well, and
@@ -166,9 +164,8 @@ pass on the current RTL, and the layout that passed is of commit e7a3923.
 
 - `make pnr` has passed only on the RTL of commit e7a3923. A run on the RTL of commit 2b476a3 reached detailed routing (worst setup and hold slack +454.1 ps and +10.6 ps over both corners after global route, 17,505 violations after the first routing iteration, as in the run that passed) and was stopped in its second iteration, because it could not finish in the time available (`doc/physical.rst`). `make synth` has not been run on build C since commit b2046d9.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
-- The last `.ci/run` failed its test and coverage stages on the one-row seed-set runs, now listed as known failures, and its mutant stage on M029, now killed by the assertion `a_overdue_matches` in a run of its own. Only the test summary, the coverage report and M029 were run again, not `.ci/run` as a whole.
+- A clean `.ci/run` takes about 12,700 s of processor time, against the 6,000 s that keeps it within two hours on two cores. Its test stage compiles the top-level testbench at -O0. At -O1 the runs are about five times faster (`perf_issue_full` 68 s against 15 s of processor time), but the build takes 602 s against 142 s and its largest generated file alone 291 s and 2.4 GB, which a mutant in that part of the design would compile again, so -O1 is not used. `M031` waits on the 200,000-cycle watchdog of `perf_issue_full-c` for about 15 minutes of processor time.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make perf-seeds` has run on the current RTL for the one-row stream on build R and on build C (seeds 32 to 39), the scattered stream on build C and at four collectors, and the full stream on build R at seeds 32 and 33 only. The other streams and `make perf-groups` at group sizes 2, 4 and 16 give figures of earlier RTL, as the results table states.
 - `make sweep` has not been run on the current RTL, and `max`, `one_row`, `sixteen_rows` and `odd_sizes` have not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` misses the kernel's own 99th-percentile check (8 against 6), a limit the specification sets for the shipped builds only, and is a known failure. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
