@@ -276,18 +276,21 @@ cells:
 	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
 	@awk -f syn/cells.awk build/syn-hier/reports/asap7/gzws_$(BUILD)_layout/base/synth_stat.txt
 
-# gate-level check of the layout build's synthesized netlist, outside CI
-GATE_NETLIST = build/pnr/results/asap7/gzws_$(BUILD)_layout/base/1_2_yosys.v
+# Gate-level check, outside CI, of the final netlist of the last make pnr, or of the
+# synthesized netlist with GATE_STAGE=synth, which is synthesized afresh when the RTL changes.
+GATE_STAGE ?= final
+GATE_RESULTS = build/pnr/results/asap7/gzws_$(BUILD)_layout/base
+GATE_NETLIST = $(GATE_RESULTS)/$(if $(filter synth,$(GATE_STAGE)),1_2_yosys.v,6_final.v)
 GATE_KERNEL ?= random_sixteen
 GATE_SEED ?= 1
 
 # The flow follows the source files but not the defines, so a change of the sizes or of a
 # file list synthesizes the netlist afresh.
-$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) syn/gzws_layout.f syn/config.mk syn/gzws_ram_1rw.sv
+$(GATE_RESULTS)/1_2_yosys.v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) syn/gzws_layout.f syn/config.mk syn/gzws_ram_1rw.sv
 	@$(PNR_MAKE) clean_synth
 	@$(PNR_MAKE) synth
 
-gate: $(GATE_NETLIST)
+gate: $(if $(filter synth,$(GATE_STAGE)),$(GATE_NETLIST))
 	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
 	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
 

@@ -39,7 +39,8 @@ Flow targets
      - ``build/syn-hier``
      - none (a report)
    * - ``make gate``
-     - the synthesized netlist of the layout build
+     - the final netlist of the last ``make pnr``, or the synthesized netlist
+       of the layout build
      - ``build/gate``
      - ``syn/gate.sh``
 
@@ -171,7 +172,7 @@ lane-by-lane launch writes.
 Whole-top layout
 ----------------
 
-.. list-table:: Whole top of build R at the layout sizes (``make pnr``, RTL of commit e7a3923)
+.. list-table:: Whole top of build R at the layout sizes (``make pnr``, RTL of commit 2b476a3)
    :header-rows: 1
 
    * - Figure
@@ -181,65 +182,51 @@ Whole-top layout
      - passed
      -
    * - cells, macros and area after synthesis
-     - 57,694, 11, 11,728 µm²
+     - 58,039, 11
      -
    * - cells and area after layout, fill cells left out
-     - 58,960, 12,132 µm²
+     - 59,233, 12,183.4 µm²
      -
-   * - worst setup and hold slack after global route
-     - +509.6 ps, +49.4 ps
-     - hold +10.6 ps
-   * - routed nets and router DRC violations after detailed routing
-     - 59,503 of 59,503, 0
-     -
-   * - worst setup and hold slack after detailed routing
-     - +548.3 ps, +30.8 ps
-     - +1495.5 ps, +14.7 ps
-   * - run time in all, global route and detailed route, 8 threads
-     - 2 h 50 min, 30 min, 99 min
-     -
-   * - peak memory of the detailed router
-     - 20.1 GB
-     -
-
-This layout is of the RTL before the scheduler's two-level pick, the held
-fetch credits and the lane-by-lane launch writes. A run on the RTL of commit
-2b476a3 gave the figures below and was stopped in the second iteration of
-detailed routing, so it has no sign-off result. Its first routing iteration
-ended with 17,505 violations, close to the 16,357 of the run that passed.
-
-.. list-table:: Whole top of build R at the layout sizes (``make pnr``, RTL of commit 2b476a3, stopped)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - cells after synthesis
-     - 58,039
    * - worst setup and hold slack after global route, over both corners
      - +454.1 ps, +10.6 ps
-   * - violations after the first detailed-routing iteration
-     - 17,505
-   * - run time of global route, 8 threads
-     - 42 min
+     -
+   * - routed nets and router DRC violations after detailed routing
+     - 59,765 of 59,765, 0
+     -
+   * - worst setup and hold slack after detailed routing
+     - +500.0 ps, +5.3 ps
+     - +1531.8 ps, +26.1 ps
+   * - run time in all, global route and detailed route, 8 threads
+     - 3 h 39 min, 42 min, 110 min
+     -
+   * - peak memory of the detailed router
+     - 20.4 GB
+     -
+
+The run went through global route, was stopped, and was started again from
+the global-route database, which ``make pnr`` takes up as it stands. The times
+are those of the steps alone, on a machine shared with simulation runs.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` synthesizes the layout build with the flow's synthesis step,
-again whenever the RTL, a file list, the layout sizes or the RAM wrapper
-change. It runs a top-level kernel on the netlist in Verilator
-(``random_sixteen``, seed 1, set by ``GATE_KERNEL`` and ``GATE_SEED``), then
-starts the netlist from X in Icarus and checks that every valid and ready
-output, ``irq``, ``apb_pready`` and ``apb_pslverr`` is known after reset.
-Verilator runs the netlist on ``syn/gzws_gate_cells.v``, nonblocking models of
-the two flop cells that the netlist uses, because Verilator evaluates the
-library's flop tables as blocking updates in one block, and a flop could then
-take the value that its upstream flop loads at the same edge. Icarus keeps the
-library's own cell models.
+``make gate`` checks the final netlist of the last ``make pnr``, with its clock
+tree, repair buffers and tie cells, and fails when there is none. With
+``GATE_STAGE=synth`` it checks the synthesized netlist of the layout build
+instead, which it synthesizes again whenever the RTL, a file list, the layout
+sizes or the RAM wrapper change. It runs a top-level kernel on the netlist in
+Verilator (``random_sixteen``, seed 1, set by ``GATE_KERNEL`` and
+``GATE_SEED``), then starts the netlist from X in Icarus and checks that every
+valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr`` is known
+after reset. Verilator runs the netlist on ``syn/gzws_gate_cells.v``,
+nonblocking models of the two flop cells that the netlist uses, because
+Verilator evaluates the library's flop tables as blocking updates in one
+block, and a flop could then take the value that its upstream flop loads at
+the same edge. Icarus keeps the library's own cell models.
 
-On the synthesized netlist of the layout build of commit 2b476a3 the kernel
-passed (3,617 memory words compared), and in Icarus every control output was
-known 25 cycles after reset.
+On the final netlist of the layout of commit 2b476a3 the kernel passed (3,617
+memory words compared), and in Icarus every control output was known 25
+cycles after reset.
 
 Cells by unit
 -------------
@@ -290,26 +277,25 @@ with simulation runs. The other seven units have not been laid out alone.
 Routing
 -------
 
-The figures below are of the whole-top layout and the three unit layouts
-above (RTL of commit e7a3923).
+The figures below are of the whole-top layout (RTL of commit 2b476a3) and of
+the three unit layouts above (RTL of commit e7a3923).
 
 Global routing puts almost all of the wire on the two lowest routing layers,
 which are also the layers of standard-cell pin access. In the whole top M2 and
-M3 are 36 % used and M4 to M7 at most 9 %. In the units alone M2 and M3 are
-18 % to 52 % used against at most 31 % on M4. Global placement of the whole
-top ended at a weighted routing congestion of 0.92, with the worst 0.5 % of
-tiles at 0.94.
+M3 are 38 % and 33 % used, M4 13 % and M5 to M7 at most 5 %, with no overflow
+on any layer and 418,320 µm of wire. In the units alone M2 and M3 are 18 % to
+52 % used against at most 31 % on M4.
 
-Detailed routing of the whole top took 99 minutes and 5.5 processor hours on
-8 threads. Pin access took 22 minutes before the first iteration, and the
-iterations ended with 16,357, 2,156, 1,490, 61, 10, 6, 6 and 0 violations. In
-the units alone detailed routing took 0.13 to 0.22 s of processor time per
-cell (196 s for ``gzws_csr``, 856 s for ``gzws_former``).
+Detailed routing of the whole top took 110 minutes and 9.7 processor hours on
+8 threads, pin access included. The iterations ended with 13,549, 2,381,
+1,701, 53, 4 and 0 violations. In the units alone detailed routing took 0.13
+to 0.22 s of processor time per cell (196 s for ``gzws_csr``, 856 s for
+``gzws_former``).
 
-The register-bank macros are placed in three columns at one edge of the core
+In the layout of commit e7a3923 the register-bank macros are placed in three columns at one edge of the core
 with 4 µm channels between them, and five of the eight face their pin edge
 (75 signal pins on M4 at 0.528 µm pitch) to the back of the next column. The
 macros block M1 to M4 over their whole area, so every pin is reached by an M4
-stub in its channel and a via to M5. Pin access found an access point for
+stub in its channel and a via to M5. In the layout of commit 2b476a3 pin access found an access point for
 every macro pin (450 planar points, none missing) and for every one of the
-203,732 standard-cell pins.
+205,482 standard-cell pins.

@@ -131,8 +131,8 @@ the test lists, and a kernel that misses a target it sets fails. The
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
 | mutants of the 49 rows, every row not gone killed or resolved | at most two waived | 40 killed, 2 proved equivalent by eqy (M026, M028), 1 waived (M046), 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
-| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed | | | `make pnr` (`doc/physical.rst`) | e7a3923 |
-| kernel `random_sixteen` on the synthesized layout netlist, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
+| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
+| kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 2621 s and 12,721 s in all: test 1344 s (7264 s), then coverage 7 s (6 s) and mutants 1270 s (4254 s), and beside them lint 38 s (19 s), elab 218 s (210 s) and formal 723 s (968 s) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
@@ -157,12 +157,17 @@ property, its depth and its covers are listed in `doc/verification.rst`.
 
 ## Release status
 
-No release is declared. The first release (variant R) needs `make pnr` to
-pass on the current RTL, and the layout that passed is of commit e7a3923.
+Release 1.0 is variant R (build R), on the RTL of commit 2b476a3, whose
+whole-top layout at the layout sizes passed `make pnr` and whose final netlist
+passed `make gate`. Its figures are those of the table above, and its known
+issues those listed below. Since commit 2b476a3 the RTL has changed only in
+form: the sizes and the variant moved from package constants to module
+parameters, which leaves the logic as it is, and the test suite passes on both.
+Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
 
-- `make pnr` has passed only on the RTL of commit e7a3923. A run on the RTL of commit 2b476a3 reached detailed routing (worst setup and hold slack +454.1 ps and +10.6 ps over both corners after global route, 17,505 violations after the first routing iteration, as in the run that passed) and was stopped in its second iteration, because it could not finish in the time available (`doc/physical.rst`). `make synth` has not been run on build C since commit b2046d9.
+- Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` takes about 12,700 s of processor time, against the 6,000 s that keeps it within two hours on two cores. Its test stage compiles the top-level testbench at -O0. At -O1 the runs are about five times faster (`perf_issue_full` 68 s against 15 s of processor time), but the build takes 602 s against 142 s and its largest generated file alone 291 s and 2.4 GB, which a mutant in that part of the design would compile again, so -O1 is not used. `M031` waits on the 200,000-cycle watchdog of `perf_issue_full-c` for about 15 minutes of processor time.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
