@@ -26,3 +26,8 @@ lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_top_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_top_load_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_top_issue_loss_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_top_formal_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_top.sv"

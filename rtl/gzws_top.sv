@@ -1,116 +1,162 @@
 module gzws_top
   import gzws_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+#(
+    parameter int NUM_WARPS = gzws_pkg::NUM_WARPS,
+    parameter int WARP_WIDTH = gzws_pkg::WARP_WIDTH,
+    parameter int NUM_LANES = gzws_pkg::NUM_LANES,
+    parameter int NUM_BANKS = gzws_pkg::NUM_BANKS,
+    parameter int NUM_COLLECTORS = gzws_pkg::NUM_COLLECTORS,
+    parameter int NUM_REGS = gzws_pkg::NUM_REGS,
+    parameter int STACK_DEPTH = gzws_pkg::STACK_DEPTH,
+    parameter int GROUP_SIZE = gzws_pkg::GROUP_SIZE,
+    parameter variant_e VARIANT = gzws_pkg::VARIANT,
+    parameter int GROUP_WAIT_LIMIT = gzws_pkg::GROUP_WAIT_LIMIT,
+    parameter int CREDIT_WAIT_LIMIT = gzws_pkg::CREDIT_WAIT_LIMIT,
+    localparam int BANK_ADDR_W = $clog2(
+        NUM_WARPS * (WARP_WIDTH / NUM_LANES) * NUM_REGS / NUM_BANKS
+    ),
+    `include "gzws_types.svh"
+) (
+    input logic clk,
+    input logic rst_n,
 
     // fetch
-    input  logic                                  fetch_instr_valid,
-    input  fetch_instr_t                          fetch_instr,
-    output logic                                  fetch_ctrl_valid,
-    output fetch_ctrl_t                           fetch_ctrl,
-    output logic                                  fetch_credit_valid,
-    output warp_t                                 fetch_credit_warp,
+    input  logic         fetch_instr_valid,
+    input  fetch_instr_t fetch_instr,
+    output logic         fetch_ctrl_valid,
+    output fetch_ctrl_t  fetch_ctrl,
+    output logic         fetch_credit_valid,
+    output warp_t        fetch_credit_warp,
 
     // launch
-    input  logic                                  launch_valid,
-    output logic                                  launch_ready,
-    input  launch_beat_t                          launch_beat,
+    input  logic         launch_valid,
+    output logic         launch_ready,
+    input  launch_beat_t launch_beat,
 
     // dispatch, one port per execution unit
-    output logic         [NUM_EXEC_UNITS-1:0]     dispatch_valid,
-    input  logic         [NUM_EXEC_UNITS-1:0]     dispatch_ready,
-    output dispatch_t    [NUM_EXEC_UNITS-1:0]     dispatch_subwarp,
+    output logic      [NUM_EXEC_UNITS-1:0] dispatch_valid,
+    input  logic      [NUM_EXEC_UNITS-1:0] dispatch_ready,
+    output dispatch_t [NUM_EXEC_UNITS-1:0] dispatch_subwarp,
 
     // writeback, one port per execution unit
-    input  logic         [NUM_EXEC_UNITS-1:0]     writeback_valid,
-    output logic         [NUM_EXEC_UNITS-1:0]     writeback_ready,
-    input  writeback_t   [NUM_EXEC_UNITS-1:0]     writeback_record,
+    input  logic       [NUM_EXEC_UNITS-1:0] writeback_valid,
+    output logic       [NUM_EXEC_UNITS-1:0] writeback_ready,
+    input  writeback_t [NUM_EXEC_UNITS-1:0] writeback_record,
 
     // completion
-    output logic                                  done_valid,
-    output done_t                                 done,
+    output logic  done_valid,
+    output done_t done,
 
     // registers
-    input  logic                                  apb_psel,
-    input  logic                                  apb_penable,
-    input  logic                                  apb_pwrite,
-    input  logic         [CSR_ADDR_W-1:0]         apb_paddr,
-    input  logic         [31:0]                   apb_pwdata,
-    output logic         [31:0]                   apb_prdata,
-    output logic                                  apb_pready,
-    output logic                                  apb_pslverr,
-    output logic                                  irq
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [CSR_ADDR_W-1:0] apb_paddr,
+    input  logic [          31:0] apb_pwdata,
+    output logic [          31:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+    output logic                  irq
 );
 
+  // configuration ranges
+  if (NUM_WARPS < 4 || NUM_WARPS > 32) begin : g_num_warps_range
+    $error("NUM_WARPS must be 4 to 32");
+  end
+  if (WARP_WIDTH < 32 || WARP_WIDTH > 128 || (WARP_WIDTH & (WARP_WIDTH - 1)) != 0) begin : g_warp_width_range
+    $error("WARP_WIDTH must be a power of two from 32 to 128");
+  end
+  if (NUM_LANES < 8 || NUM_LANES > 32 || (NUM_LANES & (NUM_LANES - 1)) != 0 || NUM_LANES > WARP_WIDTH)
+  begin : g_num_lanes_range
+    $error("NUM_LANES must be a power of two from 8 to 32 and at most WARP_WIDTH");
+  end
+  if (NUM_BANKS < 2 || NUM_BANKS > 8 || (NUM_BANKS & (NUM_BANKS - 1)) != 0) begin : g_num_banks_range
+    $error("NUM_BANKS must be a power of two from 2 to 8");
+  end
+  if (NUM_COLLECTORS < 2 || NUM_COLLECTORS > 8) begin : g_num_collectors_range
+    $error("NUM_COLLECTORS must be 2 to 8");
+  end
+  if (NUM_REGS < 16 || NUM_REGS > 128 || (NUM_REGS & (NUM_REGS - 1)) != 0) begin : g_num_regs_range
+    $error("NUM_REGS must be a power of two from 16 to 128");
+  end
+  if (STACK_DEPTH < 8 || STACK_DEPTH > 32) begin : g_stack_depth_range
+    $error("STACK_DEPTH must be 8 to 32");
+  end
+  if (GROUP_SIZE < 1 || GROUP_SIZE > NUM_WARPS) begin : g_group_size_range
+    $error("GROUP_SIZE must be 1 to NUM_WARPS");
+  end
+  if (GROUP_WAIT_LIMIT < 1 || CREDIT_WAIT_LIMIT < 1) begin : g_wait_limit_range
+    $error("GROUP_WAIT_LIMIT and CREDIT_WAIT_LIMIT must be at least 1");
+  end
+
   // launch
-  logic                                                launch_writeback_valid;
-  launch_write_t                                       launch_writeback_write;
-  logic                                                writeback_launch_ready;
-  logic                                                launch_warp_start_valid;
-  warp_start_t                                         launch_warp_start;
-  errors_t                                             launch_csr_error;
+  logic launch_writeback_valid;
+  launch_write_t launch_writeback_write;
+  logic writeback_launch_ready;
+  logic launch_warp_start_valid;
+  warp_start_t launch_warp_start;
+  errors_t launch_csr_error;
 
   // instruction buffer
-  logic          [NUM_WARPS-1:0]                       ibuf_head_valid;
-  instr_t        [NUM_WARPS-1:0]                       ibuf_head_instr;
-  errors_t                                             ibuf_csr_error;
+  logic [NUM_WARPS-1:0] ibuf_head_valid;
+  instr_t [NUM_WARPS-1:0] ibuf_head_instr;
+  errors_t ibuf_csr_error;
 
   // scheduler
-  logic                                                sched_ibuf_pop_valid_s0;
-  warp_t                                               sched_ibuf_pop_warp_s0;
-  logic                                                sched_issue_valid_s1;
-  issue_t                                              sched_issue_s1;
-  logic                                                sched_csr_idle;
+  logic sched_ibuf_pop_valid_s0;
+  warp_t sched_ibuf_pop_warp_s0;
+  logic sched_issue_valid_s1;
+  issue_t sched_issue_s1;
+  logic sched_csr_idle;
 
   // scoreboard
-  logic          [NUM_WARPS-1:0]                       scoreboard_sched_pass;
-  logic          [NUM_WARPS-1:0]                       scoreboard_sched_long_wait;
-  logic          [NUM_WARPS-1:0]                       scoreboard_warp_drained;
-  logic          [NUM_WARPS-1:0]                       scoreboard_writeback_owed;
+  logic [NUM_WARPS-1:0] scoreboard_sched_pass;
+  logic [NUM_WARPS-1:0] scoreboard_sched_long_wait;
+  logic [NUM_WARPS-1:0] scoreboard_warp_drained;
+  logic [NUM_WARPS-1:0] scoreboard_writeback_owed;
 
   // reconvergence
-  logic          [NUM_WARPS-1:0]                       reconv_sched_ready;
-  mask_t         [NUM_WARPS-1:0]                       reconv_sched_mask;
-  count_t        [NUM_WARPS-1:0]                       reconv_sched_count;
-  logic          [NUM_WARPS-1:0]                       reconv_sched_barrier_wait;
-  logic          [NUM_WARPS-1:0]                       reconv_sched_stopped;
-  logic          [NUM_WARPS-1:0]                       reconv_warp_live;
-  logic                                                reconv_ibuf_ctrl_valid;
-  fetch_ctrl_t                                         reconv_ibuf_ctrl;
-  logic                                                reconv_csr_trap_valid;
-  trap_t                                               reconv_csr_trap;
+  logic [NUM_WARPS-1:0] reconv_sched_ready;
+  mask_t [NUM_WARPS-1:0] reconv_sched_mask;
+  count_t [NUM_WARPS-1:0] reconv_sched_count;
+  logic [NUM_WARPS-1:0] reconv_sched_barrier_wait;
+  logic [NUM_WARPS-1:0] reconv_sched_stopped;
+  logic [NUM_WARPS-1:0] reconv_warp_live;
+  logic reconv_ibuf_ctrl_valid;
+  fetch_ctrl_t reconv_ibuf_ctrl;
+  logic reconv_csr_trap_valid;
+  trap_t reconv_csr_trap;
 
   // former
-  logic                                                former_sched_queue_pop;
-  logic                                                former_operand_alloc_valid_c0;
-  subwarp_t                                            former_operand_alloc_c0;
-  logic                                                operand_former_ready_c0;
-  source_read_t  [FORMER_READS-1:0]                     former_scoreboard_reads;
-  logic                                                former_csr_subwarp;
+  logic former_sched_queue_pop;
+  logic former_operand_alloc_valid_c0;
+  subwarp_t former_operand_alloc_c0;
+  logic operand_former_ready_c0;
+  source_read_t [FORMER_READS-1:0] former_scoreboard_reads;
+  logic former_csr_subwarp;
 
   // operand collectors and register file
-  source_read_t  [OPERAND_READS-1:0]                    operand_scoreboard_reads;
-  logic          [NUM_COLLECTORS-1:0]                  operand_dispatch_busy;
-  logic          [NUM_COLLECTORS-1:0]                  operand_dispatch_complete;
-  unit_e         [NUM_COLLECTORS-1:0]                  operand_dispatch_unit;
-  dispatch_t     [NUM_COLLECTORS-1:0]                  operand_dispatch_subwarp;
-  logic          [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] operand_dispatch_older;
-  logic          [NUM_COLLECTORS-1:0]                  dispatch_operand_take;
-  logic          [NUM_LANES-1:0][NUM_BANKS-1:0]        operand_writeback_bank_urgent;
+  source_read_t [OPERAND_READS-1:0] operand_scoreboard_reads;
+  logic [NUM_COLLECTORS-1:0] operand_dispatch_busy;
+  logic [NUM_COLLECTORS-1:0] operand_dispatch_complete;
+  unit_e [NUM_COLLECTORS-1:0] operand_dispatch_unit;
+  dispatch_t [NUM_COLLECTORS-1:0] operand_dispatch_subwarp;
+  logic [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] operand_dispatch_older;
+  logic [NUM_COLLECTORS-1:0] dispatch_operand_take;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0] operand_writeback_bank_urgent;
 
   // writeback
-  logic          [NUM_LANES-1:0][NUM_BANKS-1:0]        writeback_operand_write_valid;
-  logic          [NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] writeback_operand_write_address;
-  data_t         [NUM_LANES-1:0][NUM_BANKS-1:0]        writeback_operand_write_data;
-  logic          [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_release_valid;
-  release_t      [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_release;
-  logic          [NUM_EXEC_UNITS-1:0]                  writeback_sched_credit_return;
-  logic                                                writeback_reconv_branch_valid;
-  branch_record_t                                      writeback_reconv_branch;
-  errors_t                                             writeback_csr_error;
-  logic          [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_valid;
-  warp_t         [NUM_EXEC_UNITS-1:0]                  writeback_scoreboard_taken_warp;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_valid;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] writeback_operand_write_address;
+  data_t [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_data;
+  logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release_valid;
+  release_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_release;
+  logic [NUM_EXEC_UNITS-1:0] writeback_sched_credit_return;
+  logic writeback_reconv_branch_valid;
+  branch_record_t writeback_reconv_branch;
+  errors_t writeback_csr_error;
+  logic [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_valid;
+  warp_t [NUM_EXEC_UNITS-1:0] writeback_scoreboard_taken_warp;
 
   gzws_launch #(
       .NUM_WARPS (NUM_WARPS),

@@ -2,7 +2,14 @@
 /* verilator lint_off SYNCASYNCNET */
 module gzws_top_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int NUM_COLLECTORS,
+    `include "gzws_types.svh"
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                launch_warp_start_valid,
@@ -139,4 +146,10 @@ module gzws_top_checker
 
 endmodule
 
-bind gzws_top gzws_top_checker u_top_checker (.*);
+bind gzws_top gzws_top_checker #(
+    .NUM_WARPS     (NUM_WARPS),
+    .WARP_WIDTH    (WARP_WIDTH),
+    .NUM_LANES     (NUM_LANES),
+    .NUM_REGS      (NUM_REGS),
+    .NUM_COLLECTORS(NUM_COLLECTORS)
+) u_top_checker (.*);

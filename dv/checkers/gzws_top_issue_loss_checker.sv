@@ -7,9 +7,17 @@
 module gzws_top_issue_loss_checker
   import gzws_pkg::*;
 #(
-    localparam int NUM_SLICES     = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int OLD_CANDIDATES = NUM_COLLECTORS * NUM_SOURCES,
-    localparam int NUM_CANDIDATES = OLD_CANDIDATES + NUM_SOURCES
+    parameter  int       NUM_WARPS,
+    parameter  int       WARP_WIDTH,
+    parameter  int       NUM_LANES,
+    parameter  int       NUM_REGS,
+    parameter  int       NUM_BANKS,
+    parameter  int       NUM_COLLECTORS,
+    parameter  variant_e VARIANT,
+    localparam int       NUM_SLICES     = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    localparam int       OLD_CANDIDATES = NUM_COLLECTORS * NUM_SOURCES,
+    localparam int       NUM_CANDIDATES = OLD_CANDIDATES + NUM_SOURCES,
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -444,7 +452,15 @@ module gzws_top_issue_loss_checker
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind gzws_top gzws_top_issue_loss_checker u_top_issue_loss_checker (
+bind gzws_top gzws_top_issue_loss_checker #(
+    .NUM_WARPS     (NUM_WARPS),
+    .WARP_WIDTH    (WARP_WIDTH),
+    .NUM_LANES     (NUM_LANES),
+    .NUM_REGS      (NUM_REGS),
+    .NUM_BANKS     (NUM_BANKS),
+    .NUM_COLLECTORS(NUM_COLLECTORS),
+    .VARIANT       (VARIANT)
+) u_top_issue_loss_checker (
     .clk                          (clk),
     .rst_n                        (rst_n),
     .ibuf_head_valid              (ibuf_head_valid),

@@ -1,6 +1,12 @@
 module gzws_top_load_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    `include "gzws_types.svh"
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic       [NUM_EXEC_UNITS-1:0] writeback_valid,
@@ -51,4 +57,9 @@ module gzws_top_load_checker
 
 endmodule
 
-bind gzws_top gzws_top_load_checker u_top_load_checker (.*);
+bind gzws_top gzws_top_load_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_REGS  (NUM_REGS)
+) u_top_load_checker (.*);

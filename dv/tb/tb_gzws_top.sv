@@ -116,7 +116,19 @@ module tb_gzws_top
     $error("the testbench parameters differ from the configuration in gzws_pkg");
   end
 
-  gzws_top dut (
+  gzws_top #(
+      .NUM_WARPS        (NUM_WARPS),
+      .WARP_WIDTH       (WARP_WIDTH),
+      .NUM_LANES        (NUM_LANES),
+      .NUM_BANKS        (NUM_BANKS),
+      .NUM_COLLECTORS   (NUM_COLLECTORS),
+      .NUM_REGS         (NUM_REGS),
+      .STACK_DEPTH      (STACK_DEPTH),
+      .GROUP_SIZE       (GROUP_SIZE),
+      .VARIANT          (VARIANT),
+      .GROUP_WAIT_LIMIT (GROUP_WAIT_LIMIT),
+      .CREDIT_WAIT_LIMIT(CREDIT_WAIT_LIMIT)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .fetch_instr_valid(fetch_instr_valid),
