@@ -15,9 +15,10 @@ RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt)
 DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
 
 # tests.list and kernels.list hold a name per line, then an optional seed (default 1) and
-# build (default r, else c or a build of dv/tests/builds.list). The key of an entry is its
-# name, followed by -SEED when the name is listed more than once on one build, and by -BUILD
-# on any build but r (-c on build C).
+# build (default r, else c, two or a build of dv/tests/builds.list). Build two runs the test
+# on a build R and a build C instance in one simulation. The key of an entry is its name,
+# followed by -SEED when the name is listed more than once on one build, and by -BUILD on
+# any build but r (-c on build C).
 list_entries = awk '/^[[:space:]]*(\#|$$)/ { next } \
 	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3) } \
 	NR == FNR { count[$$1 " " build]++; next } \
@@ -90,8 +91,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Testbench binaries, one per unit testbench and build and one per shipped build. They
 # carry line and user coverage, so every test run also leaves its coverage data. The
-# builds of dv/tests/builds.list and perf-groups leave coverage out, because no merge
-# reads their runs.
+# builds of dv/tests/builds.list, the two-build testbench and perf-groups leave coverage
+# out, because no merge reads their runs.
 $(foreach unit,$(UNIT_NAMES),$(eval \
   build/sim/unit-$(unit)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) r))
@@ -102,6 +103,11 @@ $(foreach unit,$(UNIT_NAMES_C),$(eval \
 
 build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
+
+# the two-build testbench, compiled with build R's file list
+build/sim/top-two/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
+	@SIM_TOP=tb_gzws_two_builds SIM_NAME=two SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
+	  scripts/sim_build.sh top r
 
 $(foreach build,$(NAMED_BUILDS),$(eval \
   $(call sim_dir,$(build))/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh dv/tests/builds.list ; \

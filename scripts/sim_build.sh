@@ -13,8 +13,10 @@ if [ "$kind" = unit ]; then
   tb_files=(dv/units/"$name"/*.sv)
   design=(rtl/gzws_pkg.sv -y rtl --libext .sv)
 else
+  # SIM_TOP names another testbench of dv/tb, built in build/sim/top-SIM_NAME
+  top=${SIM_TOP:-tb_gzws_top}
   out=build/sim/top-$build
-  top=tb_gzws_top
+  [ "$top" = tb_gzws_top ] || out=build/sim/top-${SIM_NAME:-$top}
   tb_files=(dv/model/*.sv dv/tb/*.sv)
   design=()
 fi

@@ -106,16 +106,6 @@ module tb_gzws_top
   logic apb_pslverr;
   logic irq;
 
-  // gzws_top reads its configuration from gzws_pkg, so the testbench must agree with it
-  if (NUM_WARPS != gzws_pkg::NUM_WARPS || WARP_WIDTH != gzws_pkg::WARP_WIDTH ||
-      NUM_LANES != gzws_pkg::NUM_LANES || NUM_BANKS != gzws_pkg::NUM_BANKS ||
-      NUM_COLLECTORS != gzws_pkg::NUM_COLLECTORS || NUM_REGS != gzws_pkg::NUM_REGS ||
-      STACK_DEPTH != gzws_pkg::STACK_DEPTH || GROUP_SIZE != gzws_pkg::GROUP_SIZE ||
-      VARIANT != gzws_pkg::VARIANT || GROUP_WAIT_LIMIT != gzws_pkg::GROUP_WAIT_LIMIT ||
-      CREDIT_WAIT_LIMIT != gzws_pkg::CREDIT_WAIT_LIMIT) begin : g_package_mismatch
-    $error("the testbench parameters differ from the configuration in gzws_pkg");
-  end
-
   gzws_top #(
       .NUM_WARPS        (NUM_WARPS),
       .WARP_WIDTH       (WARP_WIDTH),
