@@ -51,7 +51,7 @@ TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 COVERAGE_TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(SHIPPED_TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr cells gate mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS) two) test test-results coverage formal synth pnr cells gate mutants clean FORCE
 
 all: lint test elab
 
@@ -74,14 +74,19 @@ lint:
 # check here when it is a wire, and by Verilator's UNDRIVEN warning in lint when it
 # is a variable, because read_slang ties such bits to a constant x that check
 # cannot tell from the x of an automatic loop variable.
-elab: $(addprefix elab-,$(BUILDS))
+# Build two is one netlist with a build R and a build C instance of gzws_top.
+ELAB_BUILDS := $(BUILDS) two
+elab_top = $(if $(filter two,$(1)),gzws_two_builds,gzws_top)
+elab_sources = $(if $(filter two,$(1)),-f $(call FILE_LIST,r) dv/elab/gzws_two_builds.sv,-f $(call FILE_LIST,$(1)))
 
-$(addprefix elab-,$(BUILDS)): elab-%:
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@mkdir -p build/elab
 	@echo "yosys elaboration, build $*"
 	@$(YOSYS) -q -l build/elab/$*.log -p " \
-	    read_slang -f $(call FILE_LIST,$*) --top gzws_top; \
-	    hierarchy -check -top gzws_top; \
+	    read_slang $(call elab_sources,$*) --top $(call elab_top,$*); \
+	    hierarchy -check -top $(call elab_top,$*); \
 	    proc; \
 	    memory_collect; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
