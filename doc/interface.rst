@@ -13,81 +13,171 @@ reconvergence stack.
 The block has one clock ``clk`` and one asynchronous active-low reset ``rst_n``.
 Every port is sampled and driven on the rising edge of ``clk``.
 
-Configuration
--------------
+Parameters
+----------
 
-The configuration is fixed at build time by macros read by ``gzws_pkg``. Two
-builds are shipped.
+The sizes, the variant and the two scheduler wait limits are parameters of
+``gzws_top``. Each instance takes its own values, so one netlist can hold
+instances of different builds. Two builds are shipped, and their values are
+also given as the constants ``BUILD_R`` and ``BUILD_C`` (type
+``build_config_t``) of ``gzws_pkg``.
 
 .. list-table::
    :header-rows: 1
 
    * - Parameter
-     - Meaning
+     - Type
      - Range
+     - Default
      - Build R
      - Build C
+     - Meaning
    * - ``NUM_WARPS``
-     - resident warps
+     - int
      - 4 to 32
      - 16
      - 16
+     - 16
+     - resident warps
    * - ``WARP_WIDTH``
-     - threads per warp, power of two
-     - 32 to 128
+     - int
+     - 32, 64 or 128
      - 64
      - 64
+     - 64
+     - threads per warp
    * - ``NUM_LANES``
-     - threads per sub-warp, power of two
-     - 8 to 32
+     - int
+     - 8, 16 or 32
      - 16
      - 16
+     - 16
+     - threads per sub-warp
    * - ``NUM_BANKS``
-     - register banks per lane, power of two
-     - 2 to 8
+     - int
+     - 2, 4 or 8
      - 4
      - 4
+     - 4
+     - register banks per lane
    * - ``NUM_COLLECTORS``
-     - operand collectors
+     - int
      - 2 to 8
+     - 4
      - 4
      - 8
+     - operand collectors
    * - ``NUM_REGS``
-     - registers per thread, power of two
-     - 16 to 128
+     - int
+     - 16, 32, 64 or 128
      - 64
      - 64
+     - 64
+     - registers per thread
    * - ``STACK_DEPTH``
-     - reconvergence stack entries per warp, top included
+     - int
      - 8 to 32
      - 16
      - 16
+     - 16
+     - reconvergence stack entries per warp, top included
    * - ``GROUP_SIZE``
-     - warps per fetch group
+     - int
      - 1 to ``NUM_WARPS``
      - 16
+     - 16
      - 4
+     - warps per fetch group
    * - ``VARIANT``
-     - sub-warp packing
-     - R or C
-     - R
-     - C
+     - ``gzws_pkg::variant_e``
+     - ``VARIANT_R`` or ``VARIANT_C``
+     - ``VARIANT_R``
+     - ``VARIANT_R``
+     - ``VARIANT_C``
+     - sub-warp packing (see `Sub-warps`_)
+   * - ``GROUP_WAIT_LIMIT``
+     - int
+     - 1 or more
+     - 64
+     - 64
+     - 64
+     - cycles an eligible warp outside the active fetch group waits for a pick
+       before it is overdue
+   * - ``CREDIT_WAIT_LIMIT``
+     - int
+     - 1 or more
+     - 16
+     - 16
+     - 16
+     - cycles a warp is refused for unit credits before it starves and can
+       reserve its unit
 
-``ROWS = WARP_WIDTH / NUM_LANES``. Thread *t* of a warp always runs on lane
-*t* mod ``NUM_LANES`` and belongs to row *t* / ``NUM_LANES``. Fixed sizes: PC
-width 32, data width 32, opcode width 8, instruction buffer depth 2, former
-queue depth 4, ``READ_WAIT_MAX`` = 3, unit credits ALU 32, MUL 32, SFU 32 and
-LSU 128, ``CREDIT_WAIT_LIMIT`` = 16, ``LAUNCH_WAIT_LIMIT`` = 16 and
-``GROUP_WAIT_LIMIT`` = 64 cycles, and ``WRITE_SLOT_DEPTH`` = 4 write slots per
-bank (per lane and bank in variant C).
-A PC is an instruction index. The fall-through of the instruction at *pc* is
-*pc* + 1, and the all-ones PC is reserved and means "no reconvergence PC".
+``WARP_WIDTH``, ``NUM_LANES``, ``NUM_BANKS`` and ``NUM_REGS`` must be powers of
+two, because the lane, row and bank of an operand are bit fields of the thread
+index and the register number. The other parameters can take any value in
+their range (12 warps, 3 collectors or fetch groups of 5, for example).
+``ROWS = WARP_WIDTH / NUM_LANES`` is 1 to 16.
+
+A value out of its range, or a size that is not a power of two where one is
+required, stops elaboration with an error that names the parameter and its
+range, so no simulation model or netlist is built.
+
+Warps are split into fetch groups of ``GROUP_SIZE`` consecutive indices, and
+when ``GROUP_SIZE`` does not divide ``NUM_WARPS`` the last group holds the
+remainder. With ``GROUP_SIZE`` equal to ``NUM_WARPS`` there is one group and
+the pick is a round-robin over all warps, as in build R. The default of
+``GROUP_SIZE`` is 16 whatever ``NUM_WARPS`` is, so an instance with fewer than
+16 warps must set it.
+
+A parameter that is not set takes the value of ``gzws_pkg``. The package holds
+build R's values, and the file list of build C (``rtl/gzws_c.f``) changes
+``VARIANT``, ``NUM_COLLECTORS`` and ``GROUP_SIZE`` to build C's by defines. An
+instance should set every parameter, so that it does not depend on the file
+list it is compiled with. Note that in the current RTL the scheduler, the
+operand block, the write slots and the writeback unit still take their sizes
+and variant from ``gzws_pkg``, so an instance is correct only when its
+parameters equal the values of the file list it is compiled with.
+
+Thread *t* of a warp always runs on lane *t* mod ``NUM_LANES`` and belongs to
+row *t* / ``NUM_LANES``. Fixed sizes: PC width 32, data width 32, opcode width
+8, instruction buffer depth 2, former queue depth 4, ``READ_WAIT_MAX`` = 3,
+unit credits ALU 32, MUL 32, SFU 32 and LSU 128, ``LAUNCH_WAIT_LIMIT`` = 16
+cycles, and ``WRITE_SLOT_DEPTH`` = 4 write slots per bank (per lane and bank
+in variant C). A PC is an instruction index. The fall-through of the
+instruction at *pc* is *pc* + 1, and the all-ones PC is reserved and means "no
+reconvergence PC".
 
 Field widths below use ``WARP_W`` = clog2(``NUM_WARPS``), ``REG_W`` =
 clog2(``NUM_REGS``), ``ROW_W`` = max(1, clog2(``ROWS``)), ``COUNT_W`` =
 clog2(``ROWS`` + 1), ``THREAD_COUNT_W`` = clog2(``WARP_WIDTH`` + 1) and
 ``WG_SIZE_W`` = clog2(``NUM_WARPS`` + 1). Where ``ROWS`` = 1 a row field is one
 bit wide and must be zero.
+
+The records of the ports follow the sizes, and ``gzws_top`` declares them as
+local type parameters from ``rtl/gzws_types.svh``. A module that connects to
+``gzws_top`` gets the same records by declaring ``NUM_WARPS``,
+``WARP_WIDTH``, ``NUM_LANES`` and ``NUM_REGS`` in its parameter list and
+including the header as the last entry of that list. ``gzws_pkg`` must be
+compiled first and ``rtl`` must be on the include path.
+
+.. code-block:: systemverilog
+
+   module cluster_issue #(
+       parameter int NUM_WARPS  = 16,
+       parameter int WARP_WIDTH = 64,
+       parameter int NUM_LANES  = 16,
+       parameter int NUM_REGS   = 64,
+       `include "gzws_types.svh"
+   ) (
+       input fetch_instr_t fetch_instr,
+       output dispatch_t [gzws_pkg::NUM_EXEC_UNITS-1:0] dispatch_subwarp
+   );
+
+Records of equal sizes declared in two modules are distinct types, but every
+record is packed, so they connect bit for bit. ``dv/elab/gzws_two_builds.sv``
+connects a build R and a build C instance in this way. A design that does not
+use the header declares the ports as vectors of the widths given in
+`Records`_.
 
 Ports
 -----
@@ -211,8 +301,9 @@ MUL, 2 for the SFU and 3 for the LSU. The register map is given in
 Records
 -------
 
-Records are packed structs of ``gzws_pkg`` and are listed from the most
-significant field down.
+Records are packed structs of ``rtl/gzws_types.svh`` (see `Parameters`_) with
+enumerated fields of ``gzws_pkg``. Fields are listed from the most significant
+down.
 
 .. list-table:: ``instr_t``, the decoded instruction
    :header-rows: 1

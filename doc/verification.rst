@@ -445,7 +445,8 @@ with one clears it and lowers ``irq``.
 ``dv/tests/tests.list`` holds the built-in tests with their seeds, one
 ``name seed`` per line, and ``dv/tests/kernels.list`` one kernel name and seed
 per line. A third field names the build, ``r`` by default, ``c`` for build C,
-or a test build of ``dv/tests/builds.list``. A test build is a shipped build
+``two`` for the two-build testbench (see `Build and run`_), or a test build of
+``dv/tests/builds.list``. A test build is a shipped build
 with some of its defines replaced: ``c4`` is build C with four collectors and
 ``g1`` is build C with fetch groups of one warp. Its binary is
 ``build/sim/top-BASE-NAME``, compiled only when an entry names the build. The
@@ -456,7 +457,7 @@ kernels about fetch groups (``perf_group_move`` and the ``sched_`` kernels
 other than ``sched_ctrl_full_queue``), which need more than one group and run
 on build C and its test builds. The runs on test builds are left out of the
 coverage merge of ``make coverage``, whose figures are those of the shipped
-builds. Tests expected to fail are listed with a reason in
+builds, and so are the runs on build ``two``. Tests expected to fail are listed with a reason in
 ``dv/tests/known_failing.list``.
 
 Kernels
@@ -936,19 +937,25 @@ plusarg ``+assert_off`` turns the bound assertions off so that the model checks
 can run on. No listed test uses it.
 
 Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench takes
-every size and the variant from the parameters of ``tb_gzws_top``, which are
-named as the configuration table of :doc:`interface` names them, with
-``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` besides. Their defaults are the
-values of ``gzws_pkg``, so the same sources run on both builds. The classes of
-the testbench and of the model take the same values as one ``config_t``
+every size, the variant and the wait limits from the parameters of
+``tb_gzws_top``, which are named as the parameter table of :doc:`interface`
+names them, and passes them to ``gzws_top``. Their defaults are the values of
+``gzws_pkg``, so the same sources run on both builds. The classes of the
+testbench and of the model take the sizes and the variant as one ``config_t``
 parameter, and ``gzws_ref_types`` derives from it every record whose widths
-follow the sizes. While ``gzws_top`` reads its configuration from
-``gzws_pkg``, elaboration stops with an error when the testbench parameters
-differ from it.
+follow the sizes.
 
-A planned test, ``tb_gzws_two_builds``, runs one test on build R and build C
-side by side in one simulation, each against its own model. It needs
-``gzws_top`` to take the same parameters, so no list or target runs it yet.
+``tb_gzws_two_builds`` holds a build R and a build C instance of
+``tb_gzws_top``, each with its own DUT, models and reference model, and runs
+the test named by the plusargs on both at once. Each instance prefixes its log
+lines with its hierarchical name (``tb_gzws_two_builds.build_r``, for example),
+and the test passes
+when both instances pass. ``make test`` builds it with build R's file list in
+``build/sim/top-two`` and runs ``basic`` (seed 1) and ``random_mixed`` (seed 23)
+on it, keyed ``basic-two`` and ``random_mixed-two``. Both are listed as known
+failures, because the scheduler, the operand block, the write slots and the
+writeback unit still take their sizes and variant from ``gzws_pkg``, so the
+build C instance is not yet a correct build C.
 
 Parameter sweep
 ~~~~~~~~~~~~~~~

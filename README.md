@@ -85,7 +85,7 @@ name (the shipped builds and the unit testbenches with line and cover-point
 coverage, the test builds of `dv/tests/builds.list` without), runs every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`,
 and ends with a line `N passed, N failed`. A test named in
 `dv/tests/known_failing.list` is reported with its reason and is not counted
-as failed. `make elab` reads both builds into Yosys and fails on any latch,
+as failed. `make elab` reads both builds, and one netlist with an instance of each, into Yosys and fails on any latch,
 combinational loop, undriven wire or multiply driven net. CI (`.ci/run`) also
 runs `make formal`, `make coverage` and `make mutants`, and prints every stage
 with its wall and processor time. `make coverage` fails when a figure is below its
@@ -170,7 +170,7 @@ pass on the current RTL, and the layout that passed is of commit e7a3923.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
-- The sizes are moving from defines in the package to parameters of the modules. The scoreboard, launch unit, instruction buffer, former, dispatch stage, CSR block and the reconvergence unit with its blocks take them as parameters, from the top, which still reads them from the package, as the scheduler, collectors, bank arbiter, register file, operand path, write slots and writeback unit do. One netlist cannot yet hold a build R and a build C instance, and the two-instance testbench (`dv/tb/tb_gzws_two_builds.sv`) waits for the top to take the parameters.
+- The sizes are moving from defines in the package to parameters of the modules. `gzws_top` takes them as parameters and passes them to the scoreboard, launch unit, instruction buffer, former, dispatch stage, CSR block and the reconvergence unit with its blocks, while the scheduler, collectors, bank arbiter, register file, operand path, write slots and writeback unit still read them from the package. A build C instance compiled with build R's file list is therefore not yet a correct build C, and the two-build tests `basic-two` and `random_mixed-two` are known failures.
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
