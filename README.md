@@ -82,7 +82,7 @@ make lint test elab
 `make lint` runs Verilator -Wall and slang on both builds. `make test` builds
 the unit testbenches and one top-level testbench per build that the test lists
 name (the shipped builds and the unit testbenches with line and cover-point
-coverage, the test builds of `dv/tests/builds.list` without), runs every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`,
+coverage, the test builds of `dv/tests/builds.list` and the two-build testbench `dv/tb/tb_gzws_two_builds.sv` without), runs every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`,
 and ends with a line `N passed, N failed`. A test named in
 `dv/tests/known_failing.list` is reported with its reason and is not counted
 as failed. `make elab` reads both builds, and one netlist with an instance of each, into Yosys and fails on any latch,
