@@ -119,8 +119,10 @@ their range (12 warps, 3 collectors or fetch groups of 5, for example).
 ``ROWS = WARP_WIDTH / NUM_LANES`` is 1 to 16.
 
 A value out of its range, or a size that is not a power of two where one is
-required, stops elaboration with an error that names the parameter and its
-range, so no simulation model or netlist is built.
+required, raises an elaboration error (``$error``) that names the parameter and
+its range. slang and Yosys (``read_slang``) stop on it. Verilator reports it as
+a ``USERERROR`` warning, which stops the build only while warnings are fatal,
+so a build with ``-Wno-fatal`` must be checked for it.
 
 Warps are split into fetch groups of ``GROUP_SIZE`` consecutive indices, and
 when ``GROUP_SIZE`` does not divide ``NUM_WARPS`` the last group holds the
