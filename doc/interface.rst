@@ -113,8 +113,9 @@ also given as the constants ``BUILD_R`` and ``BUILD_C`` (type
        reserve its unit
 
 ``WARP_WIDTH``, ``NUM_LANES``, ``NUM_BANKS`` and ``NUM_REGS`` must be powers of
-two, because the lane, row and bank of an operand are bit fields of the thread
-index and the register number. The other parameters can take any value in
+two, because the lane and row of a thread and the bank and bank address of a
+register are computed from bit fields of the thread index, the warp index and
+the register number. The other parameters can take any value in
 their range (12 warps, 3 collectors or fetch groups of 5, for example).
 ``ROWS = WARP_WIDTH / NUM_LANES`` is 1 to 16.
 
