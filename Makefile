@@ -15,9 +15,10 @@ RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt)
 DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
 
 # tests.list and kernels.list hold a name per line, then an optional seed (default 1) and
-# build (default r, else c or a build of dv/tests/builds.list). The key of an entry is its
-# name, followed by -SEED when the name is listed more than once on one build, and by -BUILD
-# on any build but r (-c on build C).
+# build (default r, else c, two or a build of dv/tests/builds.list). Build two runs the test
+# on a build R and a build C instance in one simulation. The key of an entry is its name,
+# followed by -SEED when the name is listed more than once on one build, and by -BUILD on
+# any build but r (-c on build C).
 list_entries = awk '/^[[:space:]]*(\#|$$)/ { next } \
 	{ seed = ($$2 == "" ? 1 : $$2); build = ($$3 == "" ? "r" : $$3) } \
 	NR == FNR { count[$$1 " " build]++; next } \
@@ -50,7 +51,7 @@ TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 COVERAGE_TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(SHIPPED_TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS)) test test-results coverage formal synth pnr cells gate mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS) two) test test-results coverage formal synth pnr cells gate mutants clean FORCE
 
 all: lint test elab
 
@@ -73,14 +74,19 @@ lint:
 # check here when it is a wire, and by Verilator's UNDRIVEN warning in lint when it
 # is a variable, because read_slang ties such bits to a constant x that check
 # cannot tell from the x of an automatic loop variable.
-elab: $(addprefix elab-,$(BUILDS))
+# Build two is one netlist with a build R and a build C instance of gzws_top.
+ELAB_BUILDS := $(BUILDS) two
+elab_top = $(if $(filter two,$(1)),gzws_two_builds,gzws_top)
+elab_sources = $(if $(filter two,$(1)),-f $(call FILE_LIST,r) dv/elab/gzws_two_builds.sv,-f $(call FILE_LIST,$(1)))
 
-$(addprefix elab-,$(BUILDS)): elab-%:
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@mkdir -p build/elab
 	@echo "yosys elaboration, build $*"
 	@$(YOSYS) -q -l build/elab/$*.log -p " \
-	    read_slang -f $(call FILE_LIST,$*) --top gzws_top; \
-	    hierarchy -check -top gzws_top; \
+	    read_slang $(call elab_sources,$*) --top $(call elab_top,$*); \
+	    hierarchy -check -top $(call elab_top,$*); \
 	    proc; \
 	    memory_collect; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
@@ -90,8 +96,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Testbench binaries, one per unit testbench and build and one per shipped build. They
 # carry line and user coverage, so every test run also leaves its coverage data. The
-# builds of dv/tests/builds.list and perf-groups leave coverage out, because no merge
-# reads their runs.
+# builds of dv/tests/builds.list, the two-build testbench and perf-groups leave coverage
+# out, because no merge reads their runs.
 $(foreach unit,$(UNIT_NAMES),$(eval \
   build/sim/unit-$(unit)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) r))
@@ -102,6 +108,11 @@ $(foreach unit,$(UNIT_NAMES_C),$(eval \
 
 build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
+
+# the two-build testbench, compiled with build R's file list
+build/sim/top-two/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
+	@SIM_TOP=tb_gzws_two_builds SIM_NAME=two SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
+	  scripts/sim_build.sh top r
 
 $(foreach build,$(NAMED_BUILDS),$(eval \
   $(call sim_dir,$(build))/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh dv/tests/builds.list ; \
