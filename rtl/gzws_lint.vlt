@@ -26,3 +26,4 @@ lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_regfile.sv"

@@ -97,7 +97,14 @@ module gzws_operand
   );
 
   // register banks
-  gzws_regfile u_regfile (
+  gzws_regfile #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT)
+  ) u_regfile (
       .clk                            (clk),
       .writeback_operand_write_valid  (writeback_operand_write_valid),
       .writeback_operand_write_address(writeback_operand_write_address),

@@ -1,7 +1,15 @@
 module gzws_regfile
   import gzws_pkg::*;
 #(
-    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    localparam int BANK_DEPTH = NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS,
+    localparam int BANK_ADDR_W = $clog2(BANK_DEPTH)
 ) (
     input logic clk,
 
