@@ -1,9 +1,18 @@
 module gzws_collector
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
     // one read slice per lane in variant C, one for the whole sub-warp in variant R
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int SOURCE_W   = $clog2(NUM_SOURCES)
+    localparam int SOURCE_W = $clog2(NUM_SOURCES),
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,

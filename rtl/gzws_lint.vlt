@@ -27,3 +27,5 @@ lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_regfile.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_collector.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_collector_checker.sv"

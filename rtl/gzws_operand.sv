@@ -46,7 +46,14 @@ module gzws_operand
 
   // collectors
   for (genvar collector = 0; collector < NUM_COLLECTORS; collector++) begin : g_collector
-    gzws_collector u_collector (
+    gzws_collector #(
+        .NUM_WARPS (NUM_WARPS),
+        .WARP_WIDTH(WARP_WIDTH),
+        .NUM_LANES (NUM_LANES),
+        .NUM_BANKS (NUM_BANKS),
+        .NUM_REGS  (NUM_REGS),
+        .VARIANT   (VARIANT)
+    ) u_collector (
         .clk                          (clk),
         .rst_n                        (rst_n),
         .arbiter_collector_alloc      (arbiter_collector_alloc[collector]),

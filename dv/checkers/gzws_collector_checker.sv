@@ -1,7 +1,13 @@
 module gzws_collector_checker
   import gzws_pkg::*;
 #(
-    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    `include "gzws_types.svh"
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -79,4 +85,10 @@ module gzws_collector_checker
 
 endmodule
 
-bind gzws_collector gzws_collector_checker u_collector_checker (.*);
+bind gzws_collector gzws_collector_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_REGS  (NUM_REGS),
+    .VARIANT   (VARIANT)
+) u_collector_checker (.*);
