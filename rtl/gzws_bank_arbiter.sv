@@ -1,8 +1,18 @@
 module gzws_bank_arbiter
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int SOURCE_W   = $clog2(NUM_SOURCES)
+    localparam int SOURCE_W = $clog2(NUM_SOURCES),
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,6 +76,8 @@ module gzws_bank_arbiter
   logic [NUM_SLICES-1:0][NUM_SOURCES-1:0] new_grant;
   logic [NUM_SOURCES-1:0] new_is_leader;
   lanes_t write_lanes[NUM_BANKS];
+
+  `include "gzws_banks.svh"
 
   function automatic int slice_of(int lane);
     return (VARIANT == VARIANT_C) ? lane : 0;

@@ -29,3 +29,4 @@ lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_regfile.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_collector.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_collector_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_bank_arbiter.sv"

@@ -78,7 +78,15 @@ module gzws_operand
   end
 
   // allocation, age and bank arbitration
-  gzws_bank_arbiter u_bank_arbiter (
+  gzws_bank_arbiter #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT)
+  ) u_bank_arbiter (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .former_operand_alloc_valid_c0(former_operand_alloc_valid_c0),
