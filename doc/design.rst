@@ -183,12 +183,19 @@ through Verilator 5.052 (lint and ``--binary``), slang and Yosys
   constant expression (``$bits`` of a record as a payload width, or a width
   declared in the class).
 
+The register bank mapping of the register file section (``bank_of`` and
+``bank_address``) is declared once, in ``rtl/gzws_banks.svh``, which a module
+includes in its body. The module declares ``NUM_BANKS`` and the bank widths
+``BANK_W`` and ``BANK_ADDR_W`` in its parameter list, because its ports need
+them. A package function with size arguments was not taken, because its
+result width could not follow the sizes and every call would need casts.
+
 The launch unit, instruction buffer, scoreboard, reconvergence unit with its
-blocks, former, dispatch stage and register block take their parameters in this
-form. The scheduler, the operand path (collectors, bank arbiter, register file),
-writeback with its write slots, and the top still read the sizes from
-``gzws_pkg``, which keeps them and the records for these units until they are
-converted. Until then the top passes the package values to the converted units,
+blocks, former, operand path (collectors, bank arbiter, register file),
+dispatch stage and register block take their parameters in this form. The
+scheduler, writeback with its write slots, and the top still read the sizes
+from ``gzws_pkg``, which keeps them, the records and the bank mapping for these
+units until they are converted. Until then the top passes the package values to the converted units,
 and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN`` in the converted
 units, whose parameters hide the package names.
 

@@ -26,7 +26,10 @@ lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
-lint_off -rule VARHIDDEN -file "*/gzws_regfile.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_operand.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_operand_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_operand_rows_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_collector.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_collector_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_bank_arbiter.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_regfile.sv"

@@ -260,7 +260,15 @@ module gzws_top
       .former_csr_subwarp           (former_csr_subwarp)
   );
 
-  gzws_operand u_operand (
+  gzws_operand #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT)
+  ) u_operand (
       .clk                            (clk),
       .rst_n                          (rst_n),
       .former_operand_alloc_valid_c0  (former_operand_alloc_valid_c0),

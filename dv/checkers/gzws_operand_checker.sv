@@ -1,7 +1,16 @@
 module gzws_operand_checker
   import gzws_pkg::*;
 #(
-    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -247,4 +256,12 @@ module gzws_operand_checker
 
 endmodule
 
-bind gzws_operand gzws_operand_checker u_operand_checker (.*);
+bind gzws_operand gzws_operand_checker #(
+    .NUM_WARPS     (NUM_WARPS),
+    .WARP_WIDTH    (WARP_WIDTH),
+    .NUM_LANES     (NUM_LANES),
+    .NUM_BANKS     (NUM_BANKS),
+    .NUM_COLLECTORS(NUM_COLLECTORS),
+    .NUM_REGS      (NUM_REGS),
+    .VARIANT       (VARIANT)
+) u_operand_checker (.*);

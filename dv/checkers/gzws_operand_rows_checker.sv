@@ -1,9 +1,19 @@
 module gzws_operand_rows_checker
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
     localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES - 1,
-    localparam int AGE_W = $clog2(COLLECT_BOUND + 1)
+    localparam int AGE_W = $clog2(COLLECT_BOUND + 1),
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,6 +61,8 @@ module gzws_operand_rows_checker
   logic       [NUM_COLLECTORS-1:0]                                   read_fields_ok;
   logic       [NUM_COLLECTORS-1:0]                                   read_alloc_ok;
   logic       [NUM_COLLECTORS-1:0]                                   read_progress_ok;
+
+  `include "gzws_banks.svh"
 
   function automatic int slice_of(int lane);
     return (VARIANT == VARIANT_C) ? lane : 0;
@@ -272,4 +284,12 @@ module gzws_operand_rows_checker
 
 endmodule
 
-bind gzws_operand gzws_operand_rows_checker u_operand_rows_checker (.*);
+bind gzws_operand gzws_operand_rows_checker #(
+    .NUM_WARPS     (NUM_WARPS),
+    .WARP_WIDTH    (WARP_WIDTH),
+    .NUM_LANES     (NUM_LANES),
+    .NUM_BANKS     (NUM_BANKS),
+    .NUM_COLLECTORS(NUM_COLLECTORS),
+    .NUM_REGS      (NUM_REGS),
+    .VARIANT       (VARIANT)
+) u_operand_rows_checker (.*);

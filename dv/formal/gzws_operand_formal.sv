@@ -16,6 +16,8 @@ module gzws_operand_formal
   localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1;
   localparam int SOURCE_W = $clog2(NUM_SOURCES);
 
+  `include "gzws_banks.svh"
+
   function automatic lanes_t slice_lanes(int slice);
     lanes_t lanes;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -89,7 +91,15 @@ module gzws_operand_formal
 
   assign write_data = '0;
 
-  gzws_operand u_operand (
+  gzws_operand #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT)
+  ) u_operand (
       .clk                            (clk),
       .rst_n                          (rst_n),
       .former_operand_alloc_valid_c0  (alloc_valid),

@@ -37,7 +37,15 @@ module tb_gzws_operand;
   data_t [NUM_LANES-1:0][NUM_BANKS-1:0] writeback_operand_write_data;
   logic [NUM_LANES-1:0][NUM_BANKS-1:0] operand_writeback_bank_urgent;
 
-  gzws_operand u_dut (
+  gzws_operand #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT)
+  ) u_dut (
       .clk                            (clk),
       .rst_n                          (rst_n),
       .former_operand_alloc_valid_c0  (former_operand_alloc_valid_c0),
@@ -179,8 +187,15 @@ module tb_gzws_operand;
     return subwarp;
   endfunction
 
+  // register bank mapping as the specification gives it
   function automatic logic [BANK_W-1:0] lane_bank(warp_t warp, row_t row, reg_t register_index);
-    return bank_of(warp, row, register_index);
+    return BANK_W'((int'(register_index) + int'(warp) + int'(row)) % NUM_BANKS);
+  endfunction
+
+  function automatic logic [BANK_ADDR_W-1:0] lane_address(warp_t warp, row_t row,
+                                                          reg_t register_index);
+    return BANK_ADDR_W'((int'(warp) * ROWS + int'(row)) * (NUM_REGS / NUM_BANKS) +
+                        int'(register_index) / NUM_BANKS);
   endfunction
 
   // sequence number and locks are set when an offer is made
@@ -360,7 +375,7 @@ module tb_gzws_operand;
       fail("testbench wrote one bank twice");
     end
     writeback_operand_write_valid[lane][bank] = 1'b1;
-    writeback_operand_write_address[lane][bank] = bank_address(warp, row, register_index);
+    writeback_operand_write_address[lane][bank] = lane_address(warp, row, register_index);
     writeback_operand_write_data[lane][bank] = data;
     model_data[warp][row][register_index][lane] = data;
   endfunction
@@ -701,13 +716,13 @@ module tb_gzws_operand;
           "refill on last return: %0d refills of a returning collector", refills_on_return));
 
     // read and write on one bank in one cycle, the write goes first below the wait bound
-    run_directed('{directed_subwarp(0, 3, 3, 3'b001)}, '{2}, 1, bank_of(0, 0, 3),
+    run_directed('{directed_subwarp(0, 3, 3, 3'b001)}, '{2}, 1, lane_bank(0, 0, 3),
                  "write on read bank");
     check(held_for_urgent == 0 && first_urgent_cycle < 0, "write on read bank: no urgent read");
 
     // writes every cycle, the read takes the bank at the wait bound
     run_directed('{directed_subwarp(1, 6, 6, 3'b001)}, '{1 + READ_WAIT_MAX}, 3 * READ_WAIT_MAX,
-                 bank_of(0, 1, 6), "wait bound");
+                 lane_bank(0, 1, 6), "wait bound");
     check(first_urgent_cycle >= 0, "urgent bank raised");
     check(held_for_urgent > 0, "write held back for the urgent read");
     drain();
