@@ -195,9 +195,9 @@ blocks, former, operand path (collectors, bank arbiter, register file),
 dispatch stage and register block take their parameters in this form. The
 scheduler, writeback with its write slots, and the top still read the sizes
 from ``gzws_pkg``, which keeps them, the records and the bank mapping for these
-units until they are converted. Until then the top passes the package values to the converted units,
-and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN`` in the converted
-units, whose parameters hide the package names.
+units until they are converted. Until then the top passes the package values to
+the converted units, and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN``
+in the converted units, whose parameters hide the package names.
 
 Scheduler
 ---------
