@@ -31,3 +31,10 @@ lint_off -rule VARHIDDEN -file "*/gzws_top_load_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_top_issue_loss_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_top_formal_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_top.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_operand.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_operand_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_operand_rows_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_collector.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_collector_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_bank_arbiter.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_regfile.sv"

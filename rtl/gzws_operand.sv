@@ -1,6 +1,18 @@
 module gzws_operand
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
+) (
     input logic clk,
     input logic rst_n,
 
@@ -46,7 +58,14 @@ module gzws_operand
 
   // collectors
   for (genvar collector = 0; collector < NUM_COLLECTORS; collector++) begin : g_collector
-    gzws_collector u_collector (
+    gzws_collector #(
+        .NUM_WARPS (NUM_WARPS),
+        .WARP_WIDTH(WARP_WIDTH),
+        .NUM_LANES (NUM_LANES),
+        .NUM_BANKS (NUM_BANKS),
+        .NUM_REGS  (NUM_REGS),
+        .VARIANT   (VARIANT)
+    ) u_collector (
         .clk                          (clk),
         .rst_n                        (rst_n),
         .arbiter_collector_alloc      (arbiter_collector_alloc[collector]),
@@ -71,7 +90,15 @@ module gzws_operand
   end
 
   // allocation, age and bank arbitration
-  gzws_bank_arbiter u_bank_arbiter (
+  gzws_bank_arbiter #(
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT)
+  ) u_bank_arbiter (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .former_operand_alloc_valid_c0(former_operand_alloc_valid_c0),
@@ -97,7 +124,14 @@ module gzws_operand
   );
 
   // register banks
-  gzws_regfile u_regfile (
+  gzws_regfile #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT)
+  ) u_regfile (
       .clk                            (clk),
       .writeback_operand_write_valid  (writeback_operand_write_valid),
       .writeback_operand_write_address(writeback_operand_write_address),
