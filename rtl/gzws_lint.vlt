@@ -26,3 +26,8 @@ lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_bound_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_group_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_wait_checker.sv"

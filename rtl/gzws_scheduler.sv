@@ -1,6 +1,15 @@
 module gzws_scheduler
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int GROUP_SIZE,
+    parameter int GROUP_WAIT_LIMIT,
+    parameter int CREDIT_WAIT_LIMIT,
+    `include "gzws_types.svh"
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic        [     NUM_WARPS-1:0] ibuf_head_valid,
@@ -42,6 +51,7 @@ module gzws_scheduler
     return largest;
   endfunction
 
+  localparam int GROUPS = (NUM_WARPS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int CREDIT_W = $clog2(largest_unit_credits() + 1);
   localparam int K_VALUES = 1 << COUNT_W;
   localparam int QUEUE_COUNT_W = $clog2(FORMER_QUEUE_DEPTH + 1);

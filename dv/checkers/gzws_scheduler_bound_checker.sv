@@ -9,12 +9,19 @@
 module gzws_scheduler_bound_checker
   import gzws_pkg::*;
 #(
-    parameter int CREDIT_W = 8,
-    parameter int QUEUE_COUNT_W = 3,
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int GROUP_WAIT_LIMIT,
+    parameter int CREDIT_WAIT_LIMIT,
+    parameter int CREDIT_W,
+    parameter int QUEUE_COUNT_W,
     // Environment bounds B and Q of the proof. Zero selects the gaps measured during each wait,
     // which is how simulation runs, because the unit and former models set no fixed bound.
     parameter int RETURN_BOUND = `GZWS_RETURN_BOUND,
-    parameter int POP_BOUND = `GZWS_POP_BOUND
+    parameter int POP_BOUND = `GZWS_POP_BOUND,
+    `include "gzws_types.svh"
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -226,6 +233,12 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind gzws_scheduler gzws_scheduler_bound_checker #(
-    .CREDIT_W     (CREDIT_W),
-    .QUEUE_COUNT_W(QUEUE_COUNT_W)
+    .NUM_WARPS        (NUM_WARPS),
+    .WARP_WIDTH       (WARP_WIDTH),
+    .NUM_LANES        (NUM_LANES),
+    .NUM_REGS         (NUM_REGS),
+    .GROUP_WAIT_LIMIT (GROUP_WAIT_LIMIT),
+    .CREDIT_WAIT_LIMIT(CREDIT_WAIT_LIMIT),
+    .CREDIT_W         (CREDIT_W),
+    .QUEUE_COUNT_W    (QUEUE_COUNT_W)
 ) u_scheduler_bound_checker (.*);

@@ -1,8 +1,13 @@
 module gzws_scheduler_checker
   import gzws_pkg::*;
 #(
-    parameter int CREDIT_W = 8,
-    parameter int QUEUE_COUNT_W = 3
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int CREDIT_W,
+    parameter int QUEUE_COUNT_W,
+    `include "gzws_types.svh"
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -221,6 +226,10 @@ module gzws_scheduler_checker
 endmodule
 
 bind gzws_scheduler gzws_scheduler_checker #(
+    .NUM_WARPS    (NUM_WARPS),
+    .WARP_WIDTH   (WARP_WIDTH),
+    .NUM_LANES    (NUM_LANES),
+    .NUM_REGS     (NUM_REGS),
     .CREDIT_W     (CREDIT_W),
     .QUEUE_COUNT_W(QUEUE_COUNT_W)
 ) u_scheduler_checker (

@@ -4,7 +4,10 @@
 module gzws_scheduler_group_checker
   import gzws_pkg::*;
 #(
-    parameter int QUEUE_COUNT_W = 3
+    parameter int NUM_WARPS,
+    parameter int GROUP_SIZE,
+    parameter int GROUP_WAIT_LIMIT,
+    parameter int QUEUE_COUNT_W
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -223,4 +226,9 @@ module gzws_scheduler_group_checker
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind gzws_scheduler gzws_scheduler_group_checker u_scheduler_group_checker (.*);
+bind gzws_scheduler gzws_scheduler_group_checker #(
+    .NUM_WARPS       (NUM_WARPS),
+    .GROUP_SIZE      (GROUP_SIZE),
+    .GROUP_WAIT_LIMIT(GROUP_WAIT_LIMIT),
+    .QUEUE_COUNT_W   (QUEUE_COUNT_W)
+) u_scheduler_group_checker (.*);

@@ -3,7 +3,12 @@
 /* verilator lint_off SYNCASYNCNET */
 module gzws_scheduler_wait_checker
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int GROUP_SIZE,
+    parameter int GROUP_WAIT_LIMIT,
+    parameter int CREDIT_WAIT_LIMIT
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic [NUM_WARPS-1:0] eligible_q,
@@ -20,6 +25,8 @@ module gzws_scheduler_wait_checker
     input logic [NUM_WARPS-1:0] pick_request,
     input logic [NUM_WARPS-1:0] overdue_members
 );
+
+  localparam int GROUPS = (NUM_WARPS + GROUP_SIZE - 1) / GROUP_SIZE;
 
   int unsigned                 refused       [NUM_WARPS];
   int unsigned                 waited_outside[NUM_WARPS];
@@ -145,4 +152,9 @@ module gzws_scheduler_wait_checker
 
 endmodule
 
-bind gzws_scheduler gzws_scheduler_wait_checker u_scheduler_wait_checker (.*);
+bind gzws_scheduler gzws_scheduler_wait_checker #(
+    .NUM_WARPS        (NUM_WARPS),
+    .GROUP_SIZE       (GROUP_SIZE),
+    .GROUP_WAIT_LIMIT (GROUP_WAIT_LIMIT),
+    .CREDIT_WAIT_LIMIT(CREDIT_WAIT_LIMIT)
+) u_scheduler_wait_checker (.*);

@@ -223,7 +223,15 @@ module gzws_hazard_formal
 
   assign writeback_sched_credit_return = credit_return;
 
-  gzws_scheduler u_scheduler (
+  gzws_scheduler #(
+      .NUM_WARPS        (NUM_WARPS),
+      .WARP_WIDTH       (WARP_WIDTH),
+      .NUM_LANES        (NUM_LANES),
+      .NUM_REGS         (NUM_REGS),
+      .GROUP_SIZE       (GROUP_SIZE),
+      .GROUP_WAIT_LIMIT (GROUP_WAIT_LIMIT),
+      .CREDIT_WAIT_LIMIT(CREDIT_WAIT_LIMIT)
+  ) u_scheduler (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .ibuf_head_valid              (ibuf_head_valid),

@@ -85,6 +85,7 @@ opt -fast
 dv/formal/sizes.f
 rtl/gzws_pkg.sv
 rtl/gzws_rr_arbiter.sv
+rtl/gzws_types.svh
 rtl/gzws_scheduler.sv
 dv/checkers/gzws_scheduler_bound_checker.sv
 dv/formal/gzws_scheduler_formal.sv
