@@ -8,6 +8,15 @@ lint_off -rule UNUSEDPARAM -file "*/gzws_pkg.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_types.svh"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_bound_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_group_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_scheduler_wait_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_write_slots.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_write_slots_checker.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_writeback.sv"
+lint_off -rule VARHIDDEN -file "*/gzws_writeback_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_subwarp_count.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_merge.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_barrier.sv"
@@ -26,8 +35,3 @@ lint_off -rule VARHIDDEN -file "*/gzws_launch_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_reconv_mask_checker.sv"
-lint_off -rule VARHIDDEN -file "*/gzws_scheduler.sv"
-lint_off -rule VARHIDDEN -file "*/gzws_scheduler_checker.sv"
-lint_off -rule VARHIDDEN -file "*/gzws_scheduler_bound_checker.sv"
-lint_off -rule VARHIDDEN -file "*/gzws_scheduler_group_checker.sv"
-lint_off -rule VARHIDDEN -file "*/gzws_scheduler_wait_checker.sv"

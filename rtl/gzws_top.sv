@@ -307,7 +307,14 @@ module gzws_top
       .dispatch_subwarp         (dispatch_subwarp)
   );
 
-  gzws_writeback u_writeback (
+  gzws_writeback #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT)
+  ) u_writeback (
       .clk                               (clk),
       .rst_n                             (rst_n),
       .writeback_valid                   (writeback_valid),

@@ -1,9 +1,18 @@
 module gzws_write_slots
   import gzws_pkg::*;
 #(
-    parameter  int TAG_W       = 4,
-    localparam int NUM_SLICES  = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int SLICE_LANES = NUM_LANES / NUM_SLICES
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    parameter int TAG_W,
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    localparam int SLICE_LANES = NUM_LANES / NUM_SLICES,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +48,8 @@ module gzws_write_slots
   localparam logic [LAUNCH_WAIT_W-1:0] LAUNCH_OVERDUE = LAUNCH_WAIT_W'(LAUNCH_WAIT_LIMIT);
 
   typedef logic [BANK_W-1:0] bank_t;
+
+  `include "gzws_banks.svh"
 
   typedef struct packed {
     logic [TAG_W-1:0]        tag;

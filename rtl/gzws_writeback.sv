@@ -1,6 +1,16 @@
 module gzws_writeback
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
+) (
     input logic clk,
     input logic rst_n,
     input logic [NUM_EXEC_UNITS-1:0] writeback_valid,
@@ -42,6 +52,8 @@ module gzws_writeback
     writeback_t record;
     slot_mask_t need;
   } skid_entry_t;
+
+  `include "gzws_banks.svh"
 
   // skids
   skid_entry_t   [NUM_EXEC_UNITS-1:0]                                skid_push_data;
@@ -239,7 +251,13 @@ module gzws_writeback
   end
 
   gzws_write_slots #(
-      .TAG_W(TAG_W)
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT),
+      .TAG_W     (TAG_W)
   ) u_write_slots (
       .clk                            (clk),
       .rst_n                          (rst_n),

@@ -3,9 +3,18 @@
 module gzws_write_slots_checker
   import gzws_pkg::*;
 #(
-    localparam int NUM_SLICES   = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int SLICE_LANES  = NUM_LANES / NUM_SLICES,
-    localparam int SLOT_COUNT_W = $clog2(WRITE_SLOT_DEPTH + 1)
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    localparam int SLICE_LANES = NUM_LANES / NUM_SLICES,
+    localparam int SLOT_COUNT_W = $clog2(WRITE_SLOT_DEPTH + 1),
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +44,8 @@ module gzws_write_slots_checker
   lanes_t launch_lane_alone;
   logic slots_within_depth;
   logic slot_push_room;
+
+  `include "gzws_banks.svh"
 
   assign launch_bank = int'(bank_of(
       launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index
@@ -146,4 +157,11 @@ module gzws_write_slots_checker
 
 endmodule
 
-bind gzws_write_slots gzws_write_slots_checker u_write_slots_checker (.*);
+bind gzws_write_slots gzws_write_slots_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_BANKS (NUM_BANKS),
+    .NUM_REGS  (NUM_REGS),
+    .VARIANT   (VARIANT)
+) u_write_slots_checker (.*);

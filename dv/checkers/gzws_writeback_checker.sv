@@ -3,10 +3,19 @@
 module gzws_writeback_checker
   import gzws_pkg::*;
 #(
-    parameter  int SKID_DEPTH     = 2,
-    localparam int SKID_COUNT_W   = $clog2(SKID_DEPTH + 1),
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    parameter int SKID_DEPTH = 2,
+    localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1),
     localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1),
-    localparam int NUM_SLICES     = (VARIANT == VARIANT_C) ? NUM_LANES : 1
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_types.svh"
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,6 +67,8 @@ module gzws_writeback_checker
   logic [NUM_EXEC_UNITS-1:0] completions_paired;
   logic [NUM_SLICES-1:0][NUM_BANKS-1:0] queue_writers_ok;
   logic unused_other_errors;
+
+  `include "gzws_banks.svh"
 
   assign unused_other_errors = ^{
       writeback_csr_error[NUM_ERRORS-1:ERR_RECORD_IDLE_WARP+1],
@@ -293,4 +304,11 @@ module gzws_writeback_checker
 
 endmodule
 
-bind gzws_writeback gzws_writeback_checker u_writeback_checker (.*);
+bind gzws_writeback gzws_writeback_checker #(
+    .NUM_WARPS (NUM_WARPS),
+    .WARP_WIDTH(WARP_WIDTH),
+    .NUM_LANES (NUM_LANES),
+    .NUM_BANKS (NUM_BANKS),
+    .NUM_REGS  (NUM_REGS),
+    .VARIANT   (VARIANT)
+) u_writeback_checker (.*);
