@@ -203,7 +203,15 @@ module gzws_top
       .ibuf_csr_error         (ibuf_csr_error)
   );
 
-  gzws_scheduler u_scheduler (
+  gzws_scheduler #(
+      .NUM_WARPS        (NUM_WARPS),
+      .WARP_WIDTH       (WARP_WIDTH),
+      .NUM_LANES        (NUM_LANES),
+      .NUM_REGS         (NUM_REGS),
+      .GROUP_SIZE       (GROUP_SIZE),
+      .GROUP_WAIT_LIMIT (GROUP_WAIT_LIMIT),
+      .CREDIT_WAIT_LIMIT(CREDIT_WAIT_LIMIT)
+  ) u_scheduler (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .ibuf_head_valid              (ibuf_head_valid),
@@ -353,7 +361,14 @@ module gzws_top
       .dispatch_subwarp         (dispatch_subwarp)
   );
 
-  gzws_writeback u_writeback (
+  gzws_writeback #(
+      .NUM_WARPS (NUM_WARPS),
+      .WARP_WIDTH(WARP_WIDTH),
+      .NUM_LANES (NUM_LANES),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_REGS  (NUM_REGS),
+      .VARIANT   (VARIANT)
+  ) u_writeback (
       .clk                               (clk),
       .rst_n                             (rst_n),
       .writeback_valid                   (writeback_valid),
