@@ -190,14 +190,11 @@ includes in its body. The module declares ``NUM_BANKS`` and the bank widths
 them. A package function with size arguments was not taken, because its
 result width could not follow the sizes and every call would need casts.
 
-The launch unit, instruction buffer, scoreboard, reconvergence unit with its
-blocks, former, operand path (collectors, bank arbiter, register file),
-dispatch stage and register block take their parameters in this form. The
-scheduler, writeback with its write slots, and the top still read the sizes
-from ``gzws_pkg``, which keeps them, the records and the bank mapping for these
-units until they are converted. Until then the top passes the package values to
-the converted units, and ``rtl/gzws_lint.vlt`` waives Verilator's ``VARHIDDEN``
-in the converted units, whose parameters hide the package names.
+Every unit and the top take their parameters in this form, and no unit reads
+a size from ``gzws_pkg``. The package still declares the sizes, set by the
+defines of the file lists, as the defaults of the top's parameters and of the
+testbenches, formal harnesses and layout sizes, so ``rtl/gzws_lint.vlt`` waives
+Verilator's ``VARHIDDEN`` in the modules whose parameters hide those names.
 
 Scheduler
 ---------

@@ -119,11 +119,14 @@ the register number. The other parameters can take any value in
 their range (12 warps, 3 collectors or fetch groups of 5, for example).
 ``ROWS = WARP_WIDTH / NUM_LANES`` is 1 to 16.
 
-A value out of its range, or a size that is not a power of two where one is
-required, raises an elaboration error (``$error``) that names the parameter and
-its range. slang and Yosys (``read_slang``) stop on it. Verilator reports it as
-a ``USERERROR`` warning, which stops the build only while warnings are fatal,
-so a build with ``-Wno-fatal`` must be checked for it.
+A size that is not a power of two where one is required, ``NUM_LANES`` above
+``WARP_WIDTH``, ``GROUP_SIZE`` outside 1 to ``NUM_WARPS`` or a wait limit
+below 1 stops elaboration with ``$fatal``. A size outside the ranges of the
+table gives an elaboration warning only, because the layout flow builds the
+block below them (:doc:`physical`), and such a configuration is not covered
+by the verification. slang and Yosys (``read_slang``) stop on ``$fatal``.
+Verilator reports it as a ``USERFATAL`` warning, so the simulation builds make
+it an error with ``-Werror-USERFATAL``.
 
 Warps are split into fetch groups of ``GROUP_SIZE`` consecutive indices, and
 when ``GROUP_SIZE`` does not divide ``NUM_WARPS`` the last group holds the
@@ -136,10 +139,7 @@ A parameter that is not set takes the value of ``gzws_pkg``. The package holds
 build R's values, and the file list of build C (``rtl/gzws_c.f``) changes
 ``VARIANT``, ``NUM_COLLECTORS`` and ``GROUP_SIZE`` to build C's by defines. An
 instance should set every parameter, so that it does not depend on the file
-list it is compiled with. Note that in the current RTL the scheduler, the
-operand block, the write slots and the writeback unit still take their sizes
-and variant from ``gzws_pkg``, so an instance is correct only when its
-parameters equal the values of the file list it is compiled with.
+list it is compiled with.
 
 Thread *t* of a warp always runs on lane *t* mod ``NUM_LANES`` and belongs to
 row *t* / ``NUM_LANES``. Fixed sizes: PC width 32, data width 32, opcode width

@@ -59,34 +59,29 @@ module gzws_top
     output logic                  irq
 );
 
-  // configuration ranges
-  if (NUM_WARPS < 4 || NUM_WARPS > 32) begin : g_num_warps_range
-    $error("NUM_WARPS must be 4 to 32");
+  // configurations the RTL cannot take
+  if ((WARP_WIDTH & (WARP_WIDTH - 1)) != 0 || (NUM_LANES & (NUM_LANES - 1)) != 0 ||
+      (NUM_BANKS & (NUM_BANKS - 1)) != 0 || (NUM_REGS & (NUM_REGS - 1)) != 0)
+  begin : g_power_of_two
+    $fatal(1, "WARP_WIDTH, NUM_LANES, NUM_BANKS and NUM_REGS must be powers of two");
   end
-  if (WARP_WIDTH < 32 || WARP_WIDTH > 128 || (WARP_WIDTH & (WARP_WIDTH - 1)) != 0) begin : g_warp_width_range
-    $error("WARP_WIDTH must be a power of two from 32 to 128");
-  end
-  if (NUM_LANES < 8 || NUM_LANES > 32 || (NUM_LANES & (NUM_LANES - 1)) != 0 || NUM_LANES > WARP_WIDTH)
-  begin : g_num_lanes_range
-    $error("NUM_LANES must be a power of two from 8 to 32 and at most WARP_WIDTH");
-  end
-  if (NUM_BANKS < 2 || NUM_BANKS > 8 || (NUM_BANKS & (NUM_BANKS - 1)) != 0) begin : g_num_banks_range
-    $error("NUM_BANKS must be a power of two from 2 to 8");
-  end
-  if (NUM_COLLECTORS < 2 || NUM_COLLECTORS > 8) begin : g_num_collectors_range
-    $error("NUM_COLLECTORS must be 2 to 8");
-  end
-  if (NUM_REGS < 16 || NUM_REGS > 128 || (NUM_REGS & (NUM_REGS - 1)) != 0) begin : g_num_regs_range
-    $error("NUM_REGS must be a power of two from 16 to 128");
-  end
-  if (STACK_DEPTH < 8 || STACK_DEPTH > 32) begin : g_stack_depth_range
-    $error("STACK_DEPTH must be 8 to 32");
+  if (NUM_LANES > WARP_WIDTH) begin : g_lanes_in_warp
+    $fatal(1, "NUM_LANES must be at most WARP_WIDTH");
   end
   if (GROUP_SIZE < 1 || GROUP_SIZE > NUM_WARPS) begin : g_group_size_range
-    $error("GROUP_SIZE must be 1 to NUM_WARPS");
+    $fatal(1, "GROUP_SIZE must be 1 to NUM_WARPS");
   end
   if (GROUP_WAIT_LIMIT < 1 || CREDIT_WAIT_LIMIT < 1) begin : g_wait_limit_range
-    $error("GROUP_WAIT_LIMIT and CREDIT_WAIT_LIMIT must be at least 1");
+    $fatal(1, "GROUP_WAIT_LIMIT and CREDIT_WAIT_LIMIT must be at least 1");
+  end
+
+  // Sizes outside the specified ranges elaborate with a warning only, because the layout
+  // flow builds the block at 2 lanes to keep the routing time practical.
+  if (NUM_WARPS < 4 || NUM_WARPS > 32 || WARP_WIDTH < 32 || WARP_WIDTH > 128 ||
+      NUM_LANES < 8 || NUM_LANES > 32 || NUM_BANKS < 2 || NUM_BANKS > 8 ||
+      NUM_COLLECTORS < 2 || NUM_COLLECTORS > 8 || NUM_REGS < 16 || NUM_REGS > 128 ||
+      STACK_DEPTH < 8 || STACK_DEPTH > 32) begin : g_specified_ranges
+    $warning("the configuration is outside the specified ranges");
   end
 
   // launch

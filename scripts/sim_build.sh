@@ -96,7 +96,7 @@ coverage=(--coverage-line --coverage-user)
 # -O0, of processor time).
 opt_fast=-O0
 [ "$kind" = unit ] && opt_fast=-O1
-if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
+if verilator --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --unroll-count 1 --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
   -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:-$opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
