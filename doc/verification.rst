@@ -1058,6 +1058,77 @@ were these.
      - 2
      - 0.917
 
+CI
+--
+
+``.ci/run`` runs ``make lint``, ``make elab`` and ``make formal`` beside
+``make test``, then ``make coverage`` and ``make mutants`` in that order, and
+prints the wall and processor time of each stage. The time of the test stage is
+set by how the testbenches are compiled.
+
+A run of the top-level testbench spends nearly all of its time in the
+combinational evaluation of the design, in procedural loops that Verilator
+keeps as loops (``--unroll-count 1``) and in the helper functions of the
+Verilator runtime, which gcc inlines only when it optimizes. So
+``scripts/sim_build.sh`` compiles the generated C++ of every testbench at -O1,
+with the constructor files at -O0. The one exception is the initial block of
+``tb_gzws_top``. Verilator inlines every task it calls, so it becomes one
+coroutine of about 55,000 lines, on which gcc at -O1 takes minutes and more
+than 2 GB. It runs once per test, so the file that holds it is compiled at -O0.
+The unit testbenches drive their traffic from their initial blocks and are
+optimized throughout.
+
+Every build log (``build/sim/*/build.log``) ends with the processor time of
+the build, Verilator and compiler included, as ``times`` prints it, and every
+test log ends with Verilator's ``cpu`` line for the run.
+
+The figures below were measured on a machine shared with a layout run and
+other builds, which raises processor time, so they compare with each other but
+not with an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or run of build C
+     - Compiled at
+     - Processor time
+     - Measured by
+   * - top-level build, empty compiler cache
+     - -O0 throughout
+     - 358 s
+     - the build command of ``make build/sim/top-c/built`` before the change,
+       run alone
+   * - top-level build, empty compiler cache
+     - -O1, test sequence at -O0
+     - 440 s in two attempts (the first was stopped by the out-of-memory
+       killer, and the second took its 8 finished objects from the cache)
+     - ``make build/test/perf_issue_full-c.result``
+   * - the same build with one line of ``rtl/gzws_writeback.sv`` changed, in a
+       copy of the tree sharing the filled cache (76 of 80 compiles taken from
+       the cache)
+     - -O1, test sequence at -O0
+     - 68 s
+     - ``scripts/sim_build.sh top c`` in the copy, as ``make mutants`` builds
+   * - ``perf_issue_full-c``
+     - -O1, test sequence at -O0
+     - 31.9 s
+     - ``make build/test/perf_issue_full-c.result``
+   * - ``credit_exhaust-c``
+     - -O1, test sequence at -O0
+     - 29.2 s
+     - ``make build/test/credit_exhaust-c.result``
+
+In the ``make test`` stage of the last ``.ci/run`` before the change, with the
+top-level testbench at -O0, the two runs took 150 s and 141 s of processor
+time.
+
+A kernel's ``.max_cycles`` sets the testbench's cycle watchdog, which ends a
+run that hangs, as a mutant can make it. ``perf_issue_full`` (and
+``perf_seeds_full``, which includes it) sets it to 65,000 cycles. The stream
+ends at cycle 32,727 on build C (``make build/test/perf_issue_full-c.result``),
+and at the issue rate of the ``two_banks`` sweep point, the lowest that any
+target measures, it would take about 50,000 cycles.
+
 Formal proofs
 -------------
 

@@ -84,22 +84,35 @@ fi
 coverage=(--coverage-line --coverage-user)
 [ "${SIM_COVERAGE:-1}" = 0 ] && coverage=()
 
-# The generated C++ of the top-level testbench takes tens of minutes at -Os, so it is
-# compiled without optimization, which builds in minutes and still runs the suite quickly.
 # Procedural loops are kept as loops. Unrolled, they make three times as much C++ for the
 # top-level testbench and ten times as much for the operand testbench, which every build
 # and mutant compiles, while the unrolled runs are up to a sixth faster at the top level.
-# A unit testbench is compiled at -O1, because its kept loops run four times slower at
-# -O0 (the operand testbench builds in 178 s and runs in 26 s at -O1, 140 s and 165 s at
-# -O0, of processor time).
-opt_fast=-O0
-[ "$kind" = unit ] && opt_fast=-O1
-if verilator --binary --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
-  --x-assign unique --x-initial unique --unroll-count 1 --build-jobs "${SIM_JOBS:-$(nproc)}" --output-groups 0 \
-  -MAKEFLAGS "OBJCACHE=$object_cache VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=${SIM_OPT:-$opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+opt_fast=${SIM_OPT:--O1}
+jobs=${SIM_JOBS:-$(nproc)}
+if ! verilator --cc --exe --main --timing --assert -Wall -Wno-fatal rtl/gzws_lint.vlt \
+  --x-assign unique --x-initial unique --unroll-count 1 --output-groups 0 \
   --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
   "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
+  echo failed > "$out/built"
+  exit 0
+fi
+
+# The initial block of the top-level testbench runs the test sequence as one coroutine, on
+# which gcc takes minutes and gigabytes at -O1. It runs once, so the file that holds it is
+# compiled without optimization like the constructors. The unit testbenches drive their
+# traffic from their initial blocks, so they are optimized throughout.
+: > "$out/cold.mk"
+if [ "$kind" = top ]; then
+  awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}/ && start { if (FNR - start > 5000) print FILENAME; start = 0 }' \
+    "$out"/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$|\1.o: override OPT_FAST = -O0|' > "$out/cold.mk"
+fi
+
+if make -C "$out" -j "$jobs" -f "V$top.mk" -f cold.mk OBJCACHE="$object_cache" \
+  VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL="$opt_fast" sim >> "$log" 2>&1; then
   echo ok > "$out/built"
 else
   echo failed > "$out/built"
 fi
+
+# processor time of the build, Verilator and compiler included
+times >> "$log"
