@@ -2,6 +2,7 @@
 .include common/perf_warps.s
 .knob target_issue_rate 0.9
 .knob check_collect_p99 6
+.max_cycles 65000
 
         shli    r60, r0, 4
         addi    r60, r60, 0x100000
