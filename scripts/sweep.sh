@@ -6,10 +6,22 @@ set -uo pipefail
 
 list=${1:-dv/tests/sweep.list}
 jobs=${SIM_JOBS:-2}
-macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
 start=$(date +%s)
 
 [ -f "$list" ] || { echo "missing $list"; exit 1; }
+
+# The sizes of a point, in the order of the list's header, and its variant reach the
+# build as defines that replace those of the variant's file list.
+point_defines() {
+  local variant=$1
+  local sizes=("${@:2}")
+  local macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
+  local index
+  for index in "${!macros[@]}"; do
+    printf ' +define+GZWS_%s=%s' "${macros[$index]}" "${sizes[$index]}"
+  done
+  printf ' +define+GZWS_VARIANT=%s' "$([ "$variant" = c ] && echo 1 || echo 0)"
+}
 
 # test sets first, then points
 declare -A sets
@@ -23,20 +35,16 @@ while read -r first rest; do
 done < "$list"
 
 builds=()
+runs=()
 declare -A point_keys
 for point in "${points[@]}"; do
   read -ra fields <<< "$point"
   name=${fields[0]}
-  variants=${fields[1]}
   if [ -n "${SWEEP_POINTS:-}" ] && [[ " $SWEEP_POINTS " != *" $name "* ]]; then continue; fi
   if [ "${#fields[@]}" -lt 11 ]; then
     echo "sweep point $name: expected variants, eight sizes and tests"
     exit 1
   fi
-  defines=""
-  for index in "${!macros[@]}"; do
-    defines+=" +define+GZWS_${macros[$index]}=${fields[$((index + 2))]}"
-  done
   tests=()
   for item in "${fields[@]:10}"; do
     if [[ $item == @* ]]; then
@@ -47,42 +55,35 @@ for point in "${points[@]}"; do
       tests+=("$item")
     fi
   done
-  for variant in $(echo "$variants" | grep -o .); do
+  for variant in $(echo "${fields[1]}" | grep -o .); do
     [[ $variant == [rc] ]] || { echo "sweep point $name: variant $variant is not r or c"; exit 1; }
-    value=0
-    [ "$variant" = c ] && value=1
+    builds+=("$variant|sweep-$name|$(point_defines "$variant" "${fields[@]:2:8}")")
     keys=""
-    runs=""
     for test in "${tests[@]}"; do
       seed=${test#*:}
       [ "$seed" = "$test" ] && seed=1
       test=${test%%:*}
       key=sweep/$name-$variant/${test#kernel/}
-      runs+=" $key,$test,build/sim/top-$variant-sweep-$name,$seed"
+      runs+=("$key,$test,build/sim/top-$variant-sweep-$name,$seed")
       keys+=" $key"
     done
-    builds+=("$variant|sweep-$name|$defines +define+GZWS_VARIANT=$value|$runs")
     point_keys[$name-$variant]=$keys
   done
 done
 [ "${#builds[@]}" -gt 0 ] || { echo "no sweep point selected"; exit 1; }
 
-# A build is kept when its defines are the same and no compiled source is newer. Each
-# job builds one point and variant and then runs its tests, so runs overlap other builds.
+# A build is kept when its defines are the same and no compiled source is newer.
 build_one() {
-  IFS='|' read -r variant sim_name defines runs <<< "$1"
+  IFS='|' read -r variant sim_name defines <<< "$1"
   out=build/sim/top-$variant-$sim_name
   if [ "$(cat "$out/built" 2> /dev/null)" = ok ] && [ "$(cat "$out/sweep_defines" 2> /dev/null)" = "$defines" ] &&
     [ -z "$(find rtl dv/checkers dv/model dv/tb scripts/sim_build.sh -newer "$out/built" -type f)" ]; then
     echo "kept $out"
   else
-    SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
+    SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_COVERAGE=0 SIM_JOBS=1 scripts/sim_build.sh top "$variant"
     echo "$defines" > "$out/sweep_defines"
     echo "built $out: $(cat "$out/built")"
   fi
-  for run in $runs; do
-    run_one "$run"
-  done
 }
 
 # lint runs Verilator -Wall and slang on the point's file list, as make lint does
@@ -106,7 +107,10 @@ run_one() {
 }
 export -f build_one run_one
 
+# every build first, then every run, each list on all jobs
 printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
+built=$(date +%s)
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 # one line per point and variant, then the total
 status=0
@@ -144,5 +148,5 @@ done
 end=$(date +%s)
 echo
 echo "$passed_points of ${#point_keys[@]} builds pass; $total_passed runs passed, $total_failed failed, $total_known known failing"
-echo "$((end - start)) s on $jobs jobs"
+echo "builds $((built - start)) s, runs $((end - built)) s, on $jobs jobs"
 exit $status
