@@ -956,14 +956,15 @@ Parameter sweep
 ``make sweep`` builds the top-level testbench at the points of
 ``dv/tests/sweep.list`` and runs each point's tests on each variant named for
 it. It is run outside CI. Each point is a build of its own
-(``build/sim/top-VARIANT-sweep-NAME``), made by ``scripts/sim_build.sh`` with
-the sizes given as ``GZWS_*`` defines in place of those of the file list. A run
-is keyed ``sweep/NAME-VARIANT/TEST``, and its log and result are kept under
-``build/test`` with that key. The target ends with one line per point and
-variant (``pass`` or ``FAIL``, with the failing runs and their logs), a total,
-and the build and run times, and it fails when any run fails that
-``dv/tests/known_failing.list`` does not name by its key. ``SWEEP_JOBS``
-builds (2 by default) run side by side, each followed by its point's runs.
+(``build/sim/top-VARIANT-sweep-NAME``), made by
+``scripts/sim_build.sh`` with the sizes given as ``GZWS_*`` defines in place of
+those of the file list. A run is keyed ``sweep/NAME-VARIANT/TEST``, and its log
+and result are kept under ``build/test`` with that key. The builds of the
+points selected are made first and their runs follow, ``SWEEP_JOBS`` at a time
+(2 by default). The target ends with one line per point and variant (``pass``
+or ``FAIL``, with the failing runs and their logs, and the issue rates of the
+rate kernels), a total, and the build and run times, and it fails when any run
+fails that ``dv/tests/known_failing.list`` does not name by its key.
 ``SWEEP_POINTS`` limits a run to the points named, and a build whose sizes and
 compiled sources have not changed is kept.
 
@@ -980,27 +981,35 @@ points ``min`` and ``max``, and the corner shapes below. ROWS is
    ``one_row``, "R, C", 8, 32, 32, 1, 4, 4, 32, 16, 8, "one row per warp (DR11), one fetch group"
    ``sixteen_rows``, "R, C", 16, 128, 8, 16, 8, 2, 64, 16, 4, sixteen rows (DR2) on two collectors
    ``odd_sizes``, C, 12, 64, 16, 4, 4, 3, 64, 16, 5, "warp and collector counts that are not powers of two, and a last fetch group of two"
-   ``two_banks``, R, 16, 64, 16, 4, 2, 8, 128, 32, 2, "two banks with eight collectors, where the issue rate is reported (DR14)"
+   ``two_banks``, "R, C", 16, 64, 16, 4, 2, 8, 128, 32, 2, "two banks with eight collectors, where the issue rate is reported (DR14)"
    ``eight_rows``, C, 8, 64, 8, 8, 8, 4, 16, 8, 1, "16 registers over eight banks, two words per bank, warp and row"
-   ``wide_lanes``, R, 4, 64, 32, 2, 2, 6, 128, 32, 4, 32 lanes with two rows
+   ``wide_lanes``, "R, C", 4, 64, 32, 2, 2, 6, 128, 32, 4, 32 lanes with two rows
+   ``eight_warps``, "R, C", 8, 64, 16, 4, 4, 4, 64, 16, 2, "the fewest warps, banks and collectors at which the issue-rate target is stated"
 
 Every point runs ``lint`` (Verilator -Wall with the waivers of
 ``rtl/gzws_lint.vlt``, and slang, on the point's file list, as ``make lint``
-does for the shipped builds), ``basic``, ``branchy`` (seed 7), ``nest_full``,
-``stack_overflow``, ``barrier_exited``, ``random_sixteen`` (seed 23),
-``reset_alone``, ``reset_first_cycle`` and ``reset_traffic`` (seed 5). The
-points with 64 or more registers and warps of 64 or more threads also run
-``loop_divergent_exit`` (seed 11) and ``if_else`` (seed 7), and those of them
-with eight or more warps ``random_mixed`` (seed 23), because these kernels name
-``r60`` to ``r63``, launch 64-thread warps, and ``random_mixed`` puts its eight
-launches in one workgroup. ``two_banks`` also runs ``perf_issue_full`` (seed 28)
-and ``perf_issue_row`` (seed 29) and prints their issue rates, which two
-single-port banks bound at 0.67 for a two-source stream, so the 0.9 target of
-the specification does not apply there. ``sm3_hash`` is not run in the sweep,
-because its fixtures hold 128 messages (two warps only at ``WARP_WIDTH`` = 64),
-it names ``r0`` to ``r49``, and one run takes about nine minutes of processor
-time. Only four points are built for both variants, because one build takes
-5 to 12 minutes of processor time.
+does for the shipped builds), the testbench's built-in tests (``basic``,
+``branchy`` on seed 7, the seven ``err_*`` tests with ``err_interleaved`` on
+seed 3, and ``csr_basic``, ``csr_counters`` and ``csr_trap``), the corner
+cases ``nest_full``, ``stack_overflow`` and ``barrier_exited``, the kernel
+``random_sixteen`` (seed 23), and ``reset_alone``, ``reset_first_cycle`` and
+``reset_traffic`` (seed 5). The built-in tests take their warp count, width
+and stack depth from the build. The points with 64 or more registers and warps
+of 64 or more threads also run ``loop_divergent_exit`` (seed 11) and
+``if_else`` (seed 7), and those of them with eight or more warps
+``random_mixed`` (seed 23), because these kernels name ``r60`` to ``r63``,
+launch 64-thread warps, and ``random_mixed`` puts its eight launches in one
+workgroup. ``two_banks`` and ``eight_warps`` also run ``perf_issue_full``
+(seed 28) and ``perf_issue_row`` (seed 29), and ``eight_warps``
+``perf_issue_scattered`` (seed 32), and the target prints their issue rates.
+The specification's issue-rate target applies at ``eight_warps`` only, the one
+point with eight or more warps, four banks and four collectors that has the
+64 registers these kernels name (``one_row`` has 32). At ``two_banks`` a
+two-source stream needs three accesses on two single-port banks, which bounds
+its rate at 0.67, so the kernels' 0.9 check is a known failure there.
+``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
+(two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
+run takes about nine minutes of processor time.
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,

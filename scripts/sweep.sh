@@ -80,7 +80,7 @@ build_one() {
     [ -z "$(find rtl dv/checkers dv/model dv/tb scripts/sim_build.sh -newer "$out/built" -type f)" ]; then
     echo "kept $out"
   else
-    SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_COVERAGE=0 SIM_JOBS=1 scripts/sim_build.sh top "$variant"
+    SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
     echo "$defines" > "$out/sweep_defines"
     echo "built $out: $(cat "$out/built")"
   fi
