@@ -225,12 +225,13 @@ perf-seeds: $(foreach build,$(PERF_BUILDS),$(foreach kernel,$(PERF_KERNELS),\
 	  scripts/perf_summary.sh $(kernel) $(build) $(call perf_keys,$(kernel),$(build)) || status=1;)) \
 	exit $$status
 
-# every point of dv/tests/sweep.list on its variants, outside CI; SWEEP_POINTS picks points
+# every point of dv/tests/sweep.list on its variants, outside CI; SWEEP_POINTS and SWEEP_TESTS
+# pick points and tests
 SWEEP_JOBS ?= 2
 
 .PHONY: sweep
 sweep:
-	@SIM_JOBS=$(SWEEP_JOBS) SWEEP_POINTS="$(SWEEP_POINTS)" scripts/sweep.sh dv/tests/sweep.list
+	@SIM_JOBS=$(SWEEP_JOBS) SWEEP_POINTS="$(SWEEP_POINTS)" SWEEP_TESTS="$(SWEEP_TESTS)" scripts/sweep.sh dv/tests/sweep.list
 
 # synthesis and layout, outside CI
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \

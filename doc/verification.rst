@@ -965,8 +965,10 @@ points selected are made first and their runs follow, ``SWEEP_JOBS`` at a time
 or ``FAIL``, with the failing runs and their logs, and the issue rates of the
 rate kernels), a total, and the build and run times, and it fails when any run
 fails that ``dv/tests/known_failing.list`` does not name by its key.
-``SWEEP_POINTS`` limits a run to the points named, and a build whose sizes and
-compiled sources have not changed is kept.
+``SWEEP_POINTS`` limits a run to the points named and ``SWEEP_TESTS`` to the
+tests named (a kernel without ``kernel/``). A point whose selected tests are
+all ``lint`` is not built, and a build whose sizes and compiled sources have
+not changed is kept.
 
 The points together reach both ends of every range on both variants, in the
 points ``min`` and ``max``, and the corner shapes below. ROWS is
@@ -1010,6 +1012,38 @@ its rate at 0.67, so the kernels' 0.9 check is a known failure there.
 ``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
+
+The table gives the sweep as measured on the RTL of commit 2b2e09f. Only the
+``lint`` run of every point has been made, in 447 s of wall time and 136 s of
+processor time for the 16 points and variants on two jobs. The builds of
+``min`` were stopped unfinished after 45 minutes, about two thirds through
+their compilation, and the other points were not built, because the memory
+that a top-level build needs was held by a layout run. No other test of any
+point has therefore been run, and no issue rate of the sweep has been
+measured on this RTL. The last figures measured are those of ``two_banks`` on
+build R (0.656 at full masks and 0.619 at one-row masks, RTL of commit
+43b5452).
+
+.. csv-table:: Sweep results (passed, failed and known failing runs)
+   :header-rows: 1
+
+   Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
+   ``min``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``min``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``one_row``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``one_row``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``sixteen_rows``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``sixteen_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``odd_sizes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_warps``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_warps``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,

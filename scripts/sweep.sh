@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: sweep.sh [LIST]
-# SWEEP_POINTS limits the run to the named points, SIM_JOBS sets the parallel builds and runs
+# SWEEP_POINTS and SWEEP_TESTS limit the run to the named points and tests, SIM_JOBS sets the
+# parallel builds and runs
 set -uo pipefail
 . "$(dirname "$0")/run_results.sh"
 
@@ -36,7 +37,7 @@ done < "$list"
 
 builds=()
 runs=()
-declare -A point_keys
+declare -A point_keys=()
 for point in "${points[@]}"; do
   read -ra fields <<< "$point"
   name=${fields[0]}
@@ -57,20 +58,23 @@ for point in "${points[@]}"; do
   done
   for variant in $(echo "${fields[1]}" | grep -o .); do
     [[ $variant == [rc] ]] || { echo "sweep point $name: variant $variant is not r or c"; exit 1; }
-    builds+=("$variant|sweep-$name|$(point_defines "$variant" "${fields[@]:2:8}")")
+    defines=$(point_defines "$variant" "${fields[@]:2:8}")
     keys=""
     for test in "${tests[@]}"; do
       seed=${test#*:}
       [ "$seed" = "$test" ] && seed=1
       test=${test%%:*}
+      if [ -n "${SWEEP_TESTS:-}" ] && [[ " $SWEEP_TESTS " != *" ${test#kernel/} "* ]]; then continue; fi
       key=sweep/$name-$variant/${test#kernel/}
-      runs+=("$key,$test,build/sim/top-$variant-sweep-$name,$seed")
+      runs+=("$key,$test,build/sim/top-$variant-sweep-$name,$seed,$variant,$defines")
       keys+=" $key"
+      [ "$test" = lint ] || [[ " ${builds[*]} " == *"$variant|sweep-$name|"* ]] ||
+        builds+=("$variant|sweep-$name|$defines")
     done
-    point_keys[$name-$variant]=$keys
+    [ -n "$keys" ] && point_keys[$name-$variant]=$keys
   done
 done
-[ "${#builds[@]}" -gt 0 ] || { echo "no sweep point selected"; exit 1; }
+[ "${#point_keys[@]}" -gt 0 ] || { echo "no sweep point or test selected"; exit 1; }
 
 # A build is kept when its defines are the same and no compiled source is newer.
 build_one() {
@@ -86,20 +90,20 @@ build_one() {
   fi
 }
 
-# lint runs Verilator -Wall and slang on the point's file list, as make lint does
+# Lint runs Verilator -Wall and slang on the variant's file list with the point's defines in
+# place of its own, as make lint does, and needs no build.
 run_one() {
-  IFS=',' read -r key test sim_dir seed <<< "$1"
+  IFS=',' read -r key test sim_dir seed variant defines <<< "$1"
   mkdir -p "build/test/$(dirname "$key")"
   if [ "$test" != lint ]; then
     scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
     return
   fi
-  if [ ! -f "$sim_dir/files.f" ]; then
-    echo "missing $sim_dir/files.f" > "build/test/$key.log"
-    echo fail > "build/test/$key.result"
-  elif verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f "$sim_dir/files.f" --top-module gzws_top \
+  files=build/test/$key.f
+  { grep -v '^+define+GZWS_' "rtl/gzws_$variant.f" && printf '%s\n' $defines; } > "$files"
+  if verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f "$files" --top-module gzws_top \
     > "build/test/$key.log" 2>&1 &&
-    slang -q -f "$sim_dir/files.f" --top gzws_top -Werror >> "build/test/$key.log" 2>&1; then
+    slang -q -f "$files" --top gzws_top -Werror >> "build/test/$key.log" 2>&1; then
     echo pass > "build/test/$key.result"
   else
     echo fail > "build/test/$key.result"
@@ -108,7 +112,7 @@ run_one() {
 export -f build_one run_one
 
 # every build first, then every run, each list on all jobs
-printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
+[ "${#builds[@]}" -eq 0 ] || printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
 built=$(date +%s)
 printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
