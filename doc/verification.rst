@@ -1016,7 +1016,7 @@ run takes about nine minutes of processor time.
 The table gives the sweep as measured on the RTL of commit 2b2e09f. Only the
 ``lint`` run of every point has been made, in 447 s of wall time and 136 s of
 processor time for the 16 points and variants on two jobs. The builds of
-``min`` were stopped unfinished after 45 minutes, about two thirds through
+``min`` were stopped unfinished after 43 minutes, about two thirds through
 their compilation, and the other points were not built, because the memory
 that a top-level build needs was held by a layout run. No other test of any
 point has therefore been run, and no issue rate of the sweep has been
