@@ -963,16 +963,19 @@ Parameter sweep
 ``make sweep`` builds the top-level testbench at the points of
 ``dv/tests/sweep.list`` and runs each point's tests on each variant named for
 it. It is run outside CI. Each point is a build of its own
-(``build/sim/top-VARIANT-sweep-NAME``), made by ``scripts/sim_build.sh`` with
-the sizes given as ``GZWS_*`` defines in place of those of the file list. A run
-is keyed ``sweep/NAME-VARIANT/TEST``, and its log and result are kept under
-``build/test`` with that key. The target ends with one line per point and
-variant (``pass`` or ``FAIL``, with the failing runs and their logs), a total,
-and the build and run times, and it fails when any run fails that
-``dv/tests/known_failing.list`` does not name by its key. ``SWEEP_JOBS``
-builds (2 by default) run side by side, each followed by its point's runs.
-``SWEEP_POINTS`` limits a run to the points named, and a build whose sizes and
-compiled sources have not changed is kept.
+(``build/sim/top-VARIANT-sweep-NAME``), made by
+``scripts/sim_build.sh`` with the sizes given as ``GZWS_*`` defines in place of
+those of the file list. A run is keyed ``sweep/NAME-VARIANT/TEST``, and its log
+and result are kept under ``build/test`` with that key. The builds of the
+points selected are made first and their runs follow, ``SWEEP_JOBS`` at a time
+(2 by default). The target ends with one line per point and variant (``pass``
+or ``FAIL``, with the failing runs and their logs, and the issue rates of the
+rate kernels), a total, and the build and run times, and it fails when any run
+fails that ``dv/tests/known_failing.list`` does not name by its key.
+``SWEEP_POINTS`` limits a run to the points named and ``SWEEP_TESTS`` to the
+tests named (a kernel without ``kernel/``). A point whose selected tests are
+all ``lint`` is not built, and a build whose sizes and compiled sources have
+not changed is kept.
 
 The points together reach both ends of every range on both variants, in the
 points ``min`` and ``max``, and the corner shapes below. ROWS is
@@ -987,27 +990,67 @@ points ``min`` and ``max``, and the corner shapes below. ROWS is
    ``one_row``, "R, C", 8, 32, 32, 1, 4, 4, 32, 16, 8, "one row per warp (DR11), one fetch group"
    ``sixteen_rows``, "R, C", 16, 128, 8, 16, 8, 2, 64, 16, 4, sixteen rows (DR2) on two collectors
    ``odd_sizes``, C, 12, 64, 16, 4, 4, 3, 64, 16, 5, "warp and collector counts that are not powers of two, and a last fetch group of two"
-   ``two_banks``, R, 16, 64, 16, 4, 2, 8, 128, 32, 2, "two banks with eight collectors, where the issue rate is reported (DR14)"
+   ``two_banks``, "R, C", 16, 64, 16, 4, 2, 8, 128, 32, 2, "two banks with eight collectors, where the issue rate is reported (DR14)"
    ``eight_rows``, C, 8, 64, 8, 8, 8, 4, 16, 8, 1, "16 registers over eight banks, two words per bank, warp and row"
-   ``wide_lanes``, R, 4, 64, 32, 2, 2, 6, 128, 32, 4, 32 lanes with two rows
+   ``wide_lanes``, "R, C", 4, 64, 32, 2, 2, 6, 128, 32, 4, 32 lanes with two rows
+   ``eight_warps``, "R, C", 8, 64, 16, 4, 4, 4, 64, 16, 2, "the fewest warps, banks and collectors at which the issue-rate target is stated"
 
 Every point runs ``lint`` (Verilator -Wall with the waivers of
 ``rtl/gzws_lint.vlt``, and slang, on the point's file list, as ``make lint``
-does for the shipped builds), ``basic``, ``branchy`` (seed 7), ``nest_full``,
-``stack_overflow``, ``barrier_exited``, ``random_sixteen`` (seed 23),
-``reset_alone``, ``reset_first_cycle`` and ``reset_traffic`` (seed 5). The
-points with 64 or more registers and warps of 64 or more threads also run
-``loop_divergent_exit`` (seed 11) and ``if_else`` (seed 7), and those of them
-with eight or more warps ``random_mixed`` (seed 23), because these kernels name
-``r60`` to ``r63``, launch 64-thread warps, and ``random_mixed`` puts its eight
-launches in one workgroup. ``two_banks`` also runs ``perf_issue_full`` (seed 28)
-and ``perf_issue_row`` (seed 29) and prints their issue rates, which two
-single-port banks bound at 0.67 for a two-source stream, so the 0.9 target of
-the specification does not apply there. ``sm3_hash`` is not run in the sweep,
-because its fixtures hold 128 messages (two warps only at ``WARP_WIDTH`` = 64),
-it names ``r0`` to ``r49``, and one run takes about nine minutes of processor
-time. Only four points are built for both variants, because one build takes
-5 to 12 minutes of processor time.
+does for the shipped builds), the testbench's built-in tests (``basic``,
+``branchy`` on seed 7, the seven ``err_*`` tests with ``err_interleaved`` on
+seed 3, and ``csr_basic``, ``csr_counters`` and ``csr_trap``), the corner
+cases ``nest_full``, ``stack_overflow`` and ``barrier_exited``, the kernel
+``random_sixteen`` (seed 23), and ``reset_alone``, ``reset_first_cycle`` and
+``reset_traffic`` (seed 5). The built-in tests take their warp count, width
+and stack depth from the build. The points with 64 or more registers and warps
+of 64 or more threads also run ``loop_divergent_exit`` (seed 11) and
+``if_else`` (seed 7), and those of them with eight or more warps
+``random_mixed`` (seed 23), because these kernels name ``r60`` to ``r63``,
+launch 64-thread warps, and ``random_mixed`` puts its eight launches in one
+workgroup. ``two_banks`` and ``eight_warps`` also run ``perf_issue_full``
+(seed 28) and ``perf_issue_row`` (seed 29), and ``eight_warps``
+``perf_issue_scattered`` (seed 32), and the target prints their issue rates.
+The specification's issue-rate target applies at ``eight_warps`` only, the one
+point with eight or more warps, four banks and four collectors that has the
+64 registers these kernels name (``one_row`` has 32). At ``two_banks`` a
+two-source stream needs three accesses on two single-port banks, which bounds
+its rate at 0.67, so the kernels' 0.9 check is a known failure there.
+``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
+(two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
+run takes about nine minutes of processor time.
+
+The table gives the sweep as measured on the RTL of commit 2b2e09f. Only the
+``lint`` run of every point has been made, in 447 s of wall time and 136 s of
+processor time for the 16 points and variants on two jobs. The builds of
+``min`` were stopped unfinished after 43 minutes, about two thirds through
+their compilation, and the other points were not built, because the memory
+that a top-level build needs was held by a layout run. No other test of any
+point has therefore been run, and no issue rate of the sweep has been
+measured on this RTL. The last figures measured are those of ``two_banks`` on
+build R (0.656 at full masks and 0.619 at one-row masks, RTL of commit
+43b5452).
+
+.. csv-table:: Sweep results (passed, failed and known failing runs)
+   :header-rows: 1
+
+   Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
+   ``min``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``min``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``one_row``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``one_row``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``sixteen_rows``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``sixteen_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``odd_sizes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_warps``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_warps``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,

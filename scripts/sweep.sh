@@ -1,15 +1,28 @@
 #!/usr/bin/env bash
 # usage: sweep.sh [LIST]
-# SWEEP_POINTS limits the run to the named points, SIM_JOBS sets the parallel builds and runs
+# SWEEP_POINTS and SWEEP_TESTS limit the run to the named points and tests, SIM_JOBS sets the
+# parallel builds and runs
 set -uo pipefail
 . "$(dirname "$0")/run_results.sh"
 
 list=${1:-dv/tests/sweep.list}
 jobs=${SIM_JOBS:-2}
-macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
 start=$(date +%s)
 
 [ -f "$list" ] || { echo "missing $list"; exit 1; }
+
+# The sizes of a point, in the order of the list's header, and its variant reach the
+# build as defines that replace those of the variant's file list.
+point_defines() {
+  local variant=$1
+  local sizes=("${@:2}")
+  local macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
+  local index
+  for index in "${!macros[@]}"; do
+    printf ' +define+GZWS_%s=%s' "${macros[$index]}" "${sizes[$index]}"
+  done
+  printf ' +define+GZWS_VARIANT=%s' "$([ "$variant" = c ] && echo 1 || echo 0)"
+}
 
 # test sets first, then points
 declare -A sets
@@ -23,20 +36,16 @@ while read -r first rest; do
 done < "$list"
 
 builds=()
-declare -A point_keys
+runs=()
+declare -A point_keys=()
 for point in "${points[@]}"; do
   read -ra fields <<< "$point"
   name=${fields[0]}
-  variants=${fields[1]}
   if [ -n "${SWEEP_POINTS:-}" ] && [[ " $SWEEP_POINTS " != *" $name "* ]]; then continue; fi
   if [ "${#fields[@]}" -lt 11 ]; then
     echo "sweep point $name: expected variants, eight sizes and tests"
     exit 1
   fi
-  defines=""
-  for index in "${!macros[@]}"; do
-    defines+=" +define+GZWS_${macros[$index]}=${fields[$((index + 2))]}"
-  done
   tests=()
   for item in "${fields[@]:10}"; do
     if [[ $item == @* ]]; then
@@ -47,30 +56,29 @@ for point in "${points[@]}"; do
       tests+=("$item")
     fi
   done
-  for variant in $(echo "$variants" | grep -o .); do
+  for variant in $(echo "${fields[1]}" | grep -o .); do
     [[ $variant == [rc] ]] || { echo "sweep point $name: variant $variant is not r or c"; exit 1; }
-    value=0
-    [ "$variant" = c ] && value=1
+    defines=$(point_defines "$variant" "${fields[@]:2:8}")
     keys=""
-    runs=""
     for test in "${tests[@]}"; do
       seed=${test#*:}
       [ "$seed" = "$test" ] && seed=1
       test=${test%%:*}
+      if [ -n "${SWEEP_TESTS:-}" ] && [[ " $SWEEP_TESTS " != *" ${test#kernel/} "* ]]; then continue; fi
       key=sweep/$name-$variant/${test#kernel/}
-      runs+=" $key,$test,build/sim/top-$variant-sweep-$name,$seed"
+      runs+=("$key,$test,build/sim/top-$variant-sweep-$name,$seed,$variant,$defines")
       keys+=" $key"
+      [ "$test" = lint ] || [[ " ${builds[*]} " == *"$variant|sweep-$name|"* ]] ||
+        builds+=("$variant|sweep-$name|$defines")
     done
-    builds+=("$variant|sweep-$name|$defines +define+GZWS_VARIANT=$value|$runs")
-    point_keys[$name-$variant]=$keys
+    [ -n "$keys" ] && point_keys[$name-$variant]=$keys
   done
 done
-[ "${#builds[@]}" -gt 0 ] || { echo "no sweep point selected"; exit 1; }
+[ "${#point_keys[@]}" -gt 0 ] || { echo "no sweep point or test selected"; exit 1; }
 
-# A build is kept when its defines are the same and no compiled source is newer. Each
-# job builds one point and variant and then runs its tests, so runs overlap other builds.
+# A build is kept when its defines are the same and no compiled source is newer.
 build_one() {
-  IFS='|' read -r variant sim_name defines runs <<< "$1"
+  IFS='|' read -r variant sim_name defines <<< "$1"
   out=build/sim/top-$variant-$sim_name
   if [ "$(cat "$out/built" 2> /dev/null)" = ok ] && [ "$(cat "$out/sweep_defines" 2> /dev/null)" = "$defines" ] &&
     [ -z "$(find rtl dv/checkers dv/model dv/tb scripts/sim_build.sh -newer "$out/built" -type f)" ]; then
@@ -80,25 +88,22 @@ build_one() {
     echo "$defines" > "$out/sweep_defines"
     echo "built $out: $(cat "$out/built")"
   fi
-  for run in $runs; do
-    run_one "$run"
-  done
 }
 
-# lint runs Verilator -Wall and slang on the point's file list, as make lint does
+# Lint runs Verilator -Wall and slang on the variant's file list with the point's defines in
+# place of its own, as make lint does, and needs no build.
 run_one() {
-  IFS=',' read -r key test sim_dir seed <<< "$1"
+  IFS=',' read -r key test sim_dir seed variant defines <<< "$1"
   mkdir -p "build/test/$(dirname "$key")"
   if [ "$test" != lint ]; then
     scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
     return
   fi
-  if [ ! -f "$sim_dir/files.f" ]; then
-    echo "missing $sim_dir/files.f" > "build/test/$key.log"
-    echo fail > "build/test/$key.result"
-  elif verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f "$sim_dir/files.f" --top-module gzws_top \
+  files=build/test/$key.f
+  { grep -v '^+define+GZWS_' "rtl/gzws_$variant.f" && printf '%s\n' $defines; } > "$files"
+  if verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f "$files" --top-module gzws_top \
     > "build/test/$key.log" 2>&1 &&
-    slang -q -f "$sim_dir/files.f" --top gzws_top -Werror >> "build/test/$key.log" 2>&1; then
+    slang -q -f "$files" --top gzws_top -Werror >> "build/test/$key.log" 2>&1; then
     echo pass > "build/test/$key.result"
   else
     echo fail > "build/test/$key.result"
@@ -106,7 +111,10 @@ run_one() {
 }
 export -f build_one run_one
 
-printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
+# every build first, then every run, each list on all jobs
+[ "${#builds[@]}" -eq 0 ] || printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
+built=$(date +%s)
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 # one line per point and variant, then the total
 status=0
@@ -144,5 +152,5 @@ done
 end=$(date +%s)
 echo
 echo "$passed_points of ${#point_keys[@]} builds pass; $total_passed runs passed, $total_failed failed, $total_known known failing"
-echo "$((end - start)) s on $jobs jobs"
+echo "builds $((built - start)) s, runs $((end - built)) s, on $jobs jobs"
 exit $status
