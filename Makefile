@@ -152,24 +152,33 @@ $(foreach index,$(wordlist 2,$(words $(FORMAL_RESULTS)),$(shell seq $(words $(FO
 
 formal: $(FORMAL_RESULTS)
 	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
-	@status=0; for name in $(FORMAL_NAMES); do \
-	  echo "sby $$name"; \
+	@status=0; total=0; for name in $(FORMAL_NAMES); do \
+	  read -r wall cpu < build/formal/$$name.seconds; total=$$((total + cpu)); \
+	  echo "sby $$name, $$wall s, processor time $$cpu s"; \
 	  known=$$(awk -v name="$$name.sby" '$$1 == name { $$1 = ""; print }' dv/tests/known_failing.list 2>/dev/null); \
 	  if [ "$$(cat build/formal/$$name.result)" = pass ]; then \
-	    grep -E 'summary|DONE' build/formal/$$name.log | sed 's/^.*\] /  /'; \
+	    grep -E 'summary|DONE' build/formal/$$name.log | grep -v 'Elapsed process time' | sed 's/^.*\] /  /'; \
 	    if [ -n "$$known" ]; then echo "  passes, listed as known failing"; fi; \
 	  elif [ -n "$$known" ]; then \
 	    echo "  known failing:$$known, see build/formal/$$name.log"; \
 	  else \
 	    echo "formal failed for $$name, see build/formal/$$name.log"; status=1; \
 	  fi; \
-	done; exit $$status
+	done; echo "processor time of every file: $$total s"; exit $$status
 
+# The wall and processor time of each file, SymbiYosys, Yosys and the solvers included, go
+# to build/formal/NAME.seconds. The process time that SymbiYosys prints for a task also
+# counts the tasks that ran beside it, so the summary leaves it out.
 build/formal/%.result: dv/formal/%.sby FORCE
 	@mkdir -p $(@D)
-	@if sby -f -j $(FORMAL_JOBS) --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
+	@start=$$(date +%s); \
+	if sby -f -j $(FORMAL_JOBS) --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
 	    ! grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$*.log; then \
-	  echo pass > $@; else echo fail > $@; fi
+	  echo pass > $@; else echo fail > $@; fi; \
+	times > build/formal/$*.times; \
+	awk -v wall=$$(($$(date +%s) - start)) 'NR == 2 { for (i = 1; i <= 2; i++) { \
+	  split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
+	  END { printf "%d %.0f\n", wall, total }' build/formal/$*.times > build/formal/$*.seconds
 
 # build C at each fetch-group size, with the issue rate and the group figures of each kernel
 GROUP_SIZES ?= 1 2 4 16
