@@ -34,10 +34,18 @@ prove_equivalent() {
     grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
 }
 
+# Sets seconds to the processor time of the finished children of this shell. It must not
+# run in a command substitution, whose subshell has no children of its own.
+children_seconds() {
+  times > "$1"
+  seconds=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
+    END { printf "%d", total }' "$1")
+}
+
 # one mutant: copy, apply, build and run its test
 run_one() {
   local work=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local dir=$work/$id outcome result
+  local dir=$work/$id outcome result sim_dir start seconds cpu_start cpu_built cpu_run
   mkdir -p "$dir"
   cp -r rtl dv scripts Makefile "$dir"
   if [ "$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[ \t]*//' -e 's/[ \t\r]*$//')" != "$old" ]; then
@@ -46,11 +54,27 @@ run_one() {
   fi
   mutated_copy "$dir/$file" "$line" "$new" > "$dir/$file.mutant"
   mv "$dir/$file.mutant" "$dir/$file"
-  if ! make -C "$dir" --no-print-directory "build/test/$test.result" \
-    SIM_JOBS=2 TEST_TIMEOUT="$MUTANT_TIMEOUT" > "$dir/make.log" 2>&1; then
+
+  # the binary and the run are made and timed apart
+  sim_dir=$(make -C "$dir" --no-print-directory -n "build/test/$test.result" 2> /dev/null |
+    awk '/run_test.sh/ { print $(NF - 1); exit }')
+  if [ -z "$sim_dir" ]; then
     echo "no such test" > "$work/$id.outcome"
     return
   fi
+  start=$SECONDS
+  children_seconds "$dir/times"
+  cpu_start=$seconds
+  make -C "$dir" --no-print-directory "$sim_dir/built" SIM_JOBS=2 > "$dir/make.log" 2>&1 || true
+  children_seconds "$dir/times"
+  cpu_built=$seconds
+  if ! make -C "$dir" --no-print-directory "build/test/$test.result" \
+    SIM_JOBS=2 TEST_TIMEOUT="$MUTANT_TIMEOUT" >> "$dir/make.log" 2>&1; then
+    echo "no such test" > "$work/$id.outcome"
+    return
+  fi
+  children_seconds "$dir/times"
+  cpu_run=$seconds
   result=$(cat "$dir/build/test/$test.result")
   case $result in
     pass)
@@ -66,7 +90,13 @@ run_one() {
   esac
   mkdir -p build/mutants
   cp "$dir/build/test/$test.log" "build/mutants/$id.log"
+  cp "$dir/$sim_dir/build.log" "build/mutants/$id.build.log" 2> /dev/null || true
   echo "$outcome" > "$work/$id.outcome"
+
+  # build, run and total processor seconds, an eqy check counting in the total
+  children_seconds "$dir/times"
+  printf '%d\t%d\t%d\t%d\n' $((cpu_built - cpu_start)) $((cpu_run - cpu_built)) \
+    $((seconds - cpu_start)) $((SECONDS - start)) > "$work/$id.seconds"
   rm -rf "$dir"
 }
 
@@ -110,7 +140,7 @@ while IFS=$'\t' read -r id file line old new test; do
 done < "$work/rows"
 
 # mutants in parallel, each building with two jobs, those of the slowest tests first
-export -f run_one mutated_copy prove_equivalent
+export -f run_one mutated_copy prove_equivalent children_seconds
 if [ -s "$work/runnable" ]; then
   while IFS=$'\t' read -r id file line old new test; do
     awk '/Verilator: cpu / { cpu = $4 } END { printf "%d\t", cpu }' "build/test/$test.log"
@@ -131,9 +161,18 @@ waived_count=0
 survived=0
 gone=0
 not_run=0
-printf '%-6s %-32s %-22s %s\n' id line test outcome
+# processor seconds of each run mutant, as build, test and total with eqy, and its wall time
+mkdir -p build/mutants
+printf 'id\ttest\tbuild\ttest run\ttotal\twall\n' > build/mutants/seconds.tsv
+printf '%-6s %-32s %-22s %-7s %-7s %s\n' id line test build run outcome
 while IFS=$'\t' read -r id file line old new test; do
   outcome=$(cat "$work/$id.outcome" 2> /dev/null || echo "no outcome")
+  build_seconds=- run_seconds=-
+  if [ -f "$work/$id.seconds" ]; then
+    read -r build_seconds run_seconds total_seconds wall_seconds < "$work/$id.seconds"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$build_seconds" "$run_seconds" "$total_seconds" \
+      "$wall_seconds" >> build/mutants/seconds.tsv
+  fi
   case $outcome in
     killed) killed=$((killed + 1)) ;;
     equivalent)
@@ -151,8 +190,12 @@ while IFS=$'\t' read -r id file line old new test; do
     "line gone") gone=$((gone + 1)) ;;
     *) not_run=$((not_run + 1)) ;;
   esac
-  printf '%-6s %-32s %-22s %s\n' "$id" "$(basename "$file"):$line" "$test" "$outcome"
+  printf '%-6s %-32s %-22s %-7s %-7s %s\n' "$id" "$(basename "$file"):$line" "$test" "$build_seconds" \
+    "$run_seconds" "$outcome"
 done < "$work/rows"
-echo "logs in build/mutants/"
+awk -F '\t' 'NR > 1 { build += $3; run += $4; total += $5 }
+  END { printf "processor time of the mutants: %d s, of which %d s building and %d s running tests\n", total, build, run }' \
+  build/mutants/seconds.tsv
+echo "logs and build/mutants/seconds.tsv in build/mutants/"
 echo "$killed killed, $equivalent proved equivalent, $waived_count waived, $survived survived, $gone gone, $not_run not run"
 [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]
