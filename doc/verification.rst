@@ -1079,7 +1079,10 @@ that the cases the proof is about are shown to occur. The one lemma checked by
 ``abc bmc3``, the scheduler's pick round, is checked from every state that
 meets the proved invariants, which makes it unbounded too (below). The hazard
 tasks use the ``bitwuzla`` solver, because ``yices`` does not decide their
-induction step within five minutes.
+induction step within five minutes. Every ``yices`` task runs with
+``--nounroll``, so that ``yosys-smtbmc`` hands the solver one transition
+function per step instead of expanding the whole model into each step itself,
+which took about as much processor time as the solver.
 
 .. list-table::
    :header-rows: 1
@@ -1396,7 +1399,8 @@ which stops before the figure is printed. In a copy of the checker with the
 bound cut to 20 cycles, ``credit_exhaust`` on build R failed on
 ``a_wait_bound`` at clock 1975.
 
-The run times below come from runs of each task alone with
+The run times below, measured before the ``yices`` tasks ran with
+``--nounroll``, come from runs of each task alone with
 ``sby -f FILE.sby TASK``, and of the two scheduler files as a whole with
 ``sby -f -j 2``, as ``make formal`` runs them, on an 8-core machine shared
 with other runs. The wall time is the elapsed time and the process time is
@@ -1431,6 +1435,23 @@ result is given in the README.
    ``gzws_scheduler`` ``invariants`` and ``cover`` in one run with ``-j 2``, "pass: the invariants unbounded, covers reached at steps 6, 6, 25 and 26", 77 s, 77 s, commit dbbfb3c
    "``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``", "pass: the round lemma and the bound unbounded at groups of 2, 1 and 4 warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25 and 26, and ``cover_free`` step 1", 105 s, 170 s, commit dbbfb3c
 
+
+``make formal`` prints the wall and processor time of each file, SymbiYosys,
+Yosys and the solvers included, and their sum. The process time that
+SymbiYosys prints for a task also counts the tasks of its file that finished
+before it, so only the figure of the last task of a file stands for the whole
+file, and the summary leaves these figures out. In the formal stage of the last
+clean ``.ci/run`` before ``--nounroll``, beside the test stage, the last tasks
+gave 47 s for ``gzws_former``, 298 s for ``gzws_hazard``, 116 s for
+``gzws_operand``, 105 s for ``gzws_reconv``, 131 s for ``gzws_scheduler`` and
+263 s for ``gzws_scheduler_wait``, against 968 s for the stage. The cover tasks
+took most of it: every other task of the two scheduler files had finished after
+4 s and 43 s, and the reconvergence proof after 14 s.
+
+With ``--nounroll`` the reconvergence ``cover`` task began step 18 after about
+40 s of processor time, against about 90 s without it, in runs side by side with
+``sby -f gzws_reconv.sby cover`` on a machine loaded about four times over.
+
 Mutants
 -------
 
@@ -1443,6 +1464,21 @@ and on the lines of the writeback unit and the collector that changed with the
 forwarded operand path (``scripts/mutants_draw.sh --since ca5346e`` with the
 table sizes 33, 35 and 37 and one file each). The outcome counts of the last
 run are given in the README.
+
+``make mutants`` makes each mutant's binary and runs its test as two timed
+steps, and reports the processor time of both for every row
+(``build/mutants/seconds.tsv``). In the mutants stage of the last clean
+``.ci/run``, before the rows were timed, the stage took 1270 s and 4254 s of
+processor time. M031 took about 900 s of it, because it hangs
+``perf_issue_full-c`` and is killed only by the kernel's cycle watchdog, so its
+cost follows the ``.max_cycles`` of that kernel. The 21 rows that name a
+top-level test each pay a top-level build. Their units sit in no unit
+testbench, apart from the merge stage of M038, whose fault the reconvergence
+testbench runs to its cycle limit. A one-line fault in the scoreboard, built
+with ``scripts/sim_build.sh unit scoreboard r`` in a copy of the tree after
+``make build/test/scoreboard.result``, recompiled 2 of the 19 files of the
+testbench and took 11 s of processor time, so the compiler cache serves the
+unchanged parts of a unit testbench.
 
 .. list-table:: Later rows and the check that catches each
    :header-rows: 1
