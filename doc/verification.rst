@@ -1451,6 +1451,22 @@ took most of it: every other task of the two scheduler files had finished after
 With ``--nounroll`` the reconvergence ``cover`` task began step 18 after about
 40 s of processor time, against about 90 s without it, in runs side by side with
 ``sby -f gzws_reconv.sby cover`` on a machine loaded about four times over.
+On that machine, with ``--nounroll``, each file was run by its own
+``make build/formal/NAME.result``, all of them side by side, which is the
+recipe of ``make formal``, with the times below. The
+two scheduler files reached their 1200 s wall-clock limit before their cover
+tasks finished (the ``cover`` task of ``gzws_scheduler`` was at step 25 of 26),
+so they failed there and have no figure of that run.
+
+.. csv-table::
+   :header-rows: 1
+
+   File, Result, Wall time, Processor time
+   ``gzws_former``, "pass, covers at steps 4, 5 and 11", 268 s, 45 s
+   ``gzws_operand``, pass, 740 s, 125 s
+   ``gzws_reconv``, "pass, covers at steps 15, 16 and 21", 1141 s, 119 s
+   ``gzws_scheduler``, "time-out after 1200 s, ``invariants`` passed", 1210 s, none
+   ``gzws_scheduler_wait``, "time-out after 1200 s, five tasks passed", 1200 s, none
 
 Mutants
 -------
