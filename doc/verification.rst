@@ -1463,6 +1463,7 @@ so they failed there and have no figure of that run.
 
    File, Result, Wall time, Processor time
    ``gzws_former``, "pass, covers at steps 4, 5 and 11", 268 s, 45 s
+   ``gzws_hazard`` (``bitwuzla``), "pass, covers at steps 7, 10, 11 and 14", 1603 s, 352 s
    ``gzws_operand``, pass, 740 s, 125 s
    ``gzws_reconv``, "pass, covers at steps 15, 16 and 21", 1141 s, 119 s
    ``gzws_scheduler``, "time-out after 1200 s, ``invariants`` passed", 1210 s, none
@@ -1495,6 +1496,30 @@ with ``scripts/sim_build.sh unit scoreboard r`` in a copy of the tree after
 ``make build/test/scoreboard.result``, recompiled 2 of the 19 files of the
 testbench and took 11 s of processor time, so the compiler cache serves the
 unchanged parts of a unit testbench.
+
+The rows below were run with ``scripts/mutants_run.sh ID...``, which is what
+``make mutants`` runs for each row, on a machine loaded about four times over,
+after ``make build/test/random_mixed.result`` and the unit testbenches had
+filled the compiler cache. Every one was killed.
+
+.. csv-table:: Processor time of single mutants
+   :header-rows: 1
+
+   Row, Test, Build, Test run, Wall time
+   M008, ``random_mixed``, 24 s, 1 s, 126 s
+   M034, ``random_mixed``, 45 s, 2 s, 197 s
+   M020, ``reconv``, 30 s, 1 s, 189 s
+   M021, ``reconv``, 29 s, 1 s, 190 s
+   M030, ``scoreboard``, 3 s, 0 s, 15 s
+   M039, ``reconv``, 23 s, 1 s, 199 s
+   M040, ``reconv``, 121 s, 0 s, 403 s
+   M041, ``reconv``, 20 s, 58 s, 442 s
+   M042, ``reconv``, 19 s, 1 s, 135 s
+   M043, ``reconv``, 46 s, 0 s, 181 s
+   M044, ``reconv``, 19 s, 1 s, 87 s
+   M045, ``reconv``, 21 s, 1 s, 79 s
+
+The build of M030 took its objects from an earlier build of the same mutant.
 
 .. list-table:: Later rows and the check that catches each
    :header-rows: 1
