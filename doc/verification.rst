@@ -1500,12 +1500,15 @@ unchanged parts of a unit testbench.
 The rows below were run with ``scripts/mutants_run.sh ID...``, which is what
 ``make mutants`` runs for each row, on a machine loaded about four times over,
 after ``make build/test/random_mixed.result`` and the unit testbenches had
-filled the compiler cache. Every one was killed.
+filled the compiler cache. Every one was killed, apart from M046, which
+survived and is waived. The 13 reconvergence rows took 618 s of processor time
+in all, 540 s of it building.
 
 .. csv-table:: Processor time of single mutants
    :header-rows: 1
 
    Row, Test, Build, Test run, Wall time
+   M007, ``random_mixed``, 316 s, 2 s, 605 s
    M008, ``random_mixed``, 24 s, 1 s, 126 s
    M034, ``random_mixed``, 45 s, 2 s, 197 s
    M020, ``reconv``, 30 s, 1 s, 189 s
@@ -1518,8 +1521,15 @@ filled the compiler cache. Every one was killed.
    M043, ``reconv``, 46 s, 0 s, 181 s
    M044, ``reconv``, 19 s, 1 s, 87 s
    M045, ``reconv``, 21 s, 1 s, 79 s
+   M046, ``reconv``, 23 s, 11 s, 139 s
+   M047, ``reconv``, 27 s, 1 s, 101 s
+   M048, ``reconv``, 135 s, 1 s, not kept
+   M049, ``reconv``, 27 s, 1 s, 76 s
 
 The build of M030 took its objects from an earlier build of the same mutant.
+A fault in a module with many instances costs far more than one in a module
+with one, because every instance is generated again (M007 in ``gzws_fifo``
+against M008 in ``gzws_former``).
 
 .. list-table:: Later rows and the check that catches each
    :header-rows: 1
