@@ -1200,7 +1200,10 @@ that the cases the proof is about are shown to occur. The one lemma checked by
 ``abc bmc3``, the scheduler's pick round, is checked from every state that
 meets the proved invariants, which makes it unbounded too (below). The hazard
 tasks use the ``bitwuzla`` solver, because ``yices`` does not decide their
-induction step within five minutes.
+induction step within five minutes. Every ``yices`` task runs with
+``--nounroll``, so that ``yosys-smtbmc`` hands the solver one transition
+function per step instead of expanding the whole model into each step itself,
+which took about as much processor time as the solver.
 
 .. list-table::
    :header-rows: 1
@@ -1517,7 +1520,8 @@ which stops before the figure is printed. In a copy of the checker with the
 bound cut to 20 cycles, ``credit_exhaust`` on build R failed on
 ``a_wait_bound`` at clock 1975.
 
-The run times below come from runs of each task alone with
+The run times below, measured before the ``yices`` tasks ran with
+``--nounroll``, come from runs of each task alone with
 ``sby -f FILE.sby TASK``, and of the two scheduler files as a whole with
 ``sby -f -j 2``, as ``make formal`` runs them, on an 8-core machine shared
 with other runs. The wall time is the elapsed time and the process time is
@@ -1552,6 +1556,40 @@ result is given in the README.
    ``gzws_scheduler`` ``invariants`` and ``cover`` in one run with ``-j 2``, "pass: the invariants unbounded, covers reached at steps 6, 6, 25 and 26", 77 s, 77 s, commit dbbfb3c
    "``gzws_scheduler_wait``, all 11 tasks in one run with ``-j 2``", "pass: the round lemma and the bound unbounded at groups of 2, 1 and 4 warps, ``cover_g1`` reaching steps 6, 6, 25 and 26, ``cover_g4`` 25 and 26, and ``cover_free`` step 1", 105 s, 170 s, commit dbbfb3c
 
+
+``make formal`` prints the wall and processor time of each file, SymbiYosys,
+Yosys and the solvers included, and their sum. The process time that
+SymbiYosys prints for a task also counts the tasks of its file that finished
+before it, so only the figure of the last task of a file stands for the whole
+file, and the summary leaves these figures out. In the formal stage of the last
+clean ``.ci/run`` before ``--nounroll``, beside the test stage, the last tasks
+gave 47 s for ``gzws_former``, 298 s for ``gzws_hazard``, 116 s for
+``gzws_operand``, 105 s for ``gzws_reconv``, 131 s for ``gzws_scheduler`` and
+263 s for ``gzws_scheduler_wait``, against 968 s for the stage. The cover tasks
+took most of it: every other task of the two scheduler files had finished after
+4 s and 43 s, and the reconvergence proof after 14 s.
+
+With ``--nounroll`` the reconvergence ``cover`` task began step 18 after about
+40 s of processor time, against about 90 s without it, in runs side by side with
+``sby -f gzws_reconv.sby cover`` on a machine loaded about four times over.
+On that machine, with ``--nounroll``, each file was run by its own
+``make build/formal/NAME.result``, all of them side by side, which is the
+recipe of ``make formal``, with the times below. The
+two scheduler files reached their 1200 s wall-clock limit before their cover
+tasks finished (the ``cover`` task of ``gzws_scheduler`` was at step 25 of 26),
+so they failed there and have no figure of that run.
+
+.. csv-table::
+   :header-rows: 1
+
+   File, Result, Wall time, Processor time
+   ``gzws_former``, "pass, covers at steps 4, 5 and 11", 268 s, 45 s
+   ``gzws_hazard`` (``bitwuzla``), "pass, covers at steps 7, 10, 11 and 14", 1603 s, 352 s
+   ``gzws_operand``, pass, 740 s, 125 s
+   ``gzws_reconv``, "pass, covers at steps 15, 16 and 21", 1141 s, 119 s
+   ``gzws_scheduler``, "time-out after 1200 s, ``invariants`` passed", 1210 s, none
+   ``gzws_scheduler_wait``, "time-out after 1200 s, five tasks passed", 1200 s, none
+
 Mutants
 -------
 
@@ -1564,6 +1602,55 @@ and on the lines of the writeback unit and the collector that changed with the
 forwarded operand path (``scripts/mutants_draw.sh --since ca5346e`` with the
 table sizes 33, 35 and 37 and one file each). The outcome counts of the last
 run are given in the README.
+
+``make mutants`` makes each mutant's binary and runs its test as two timed
+steps, and reports the processor time of both for every row
+(``build/mutants/seconds.tsv``). In the mutants stage of the last clean
+``.ci/run``, before the rows were timed, the stage took 1270 s and 4254 s of
+processor time. M031 took about 900 s of it, because it hangs
+``perf_issue_full-c`` and is killed only by the kernel's cycle watchdog, so its
+cost follows the ``.max_cycles`` of that kernel. The 21 rows that name a
+top-level test each pay a top-level build. Their units sit in no unit
+testbench, apart from the merge stage of M038, whose fault the reconvergence
+testbench runs to its cycle limit. A one-line fault in the scoreboard, built
+with ``scripts/sim_build.sh unit scoreboard r`` in a copy of the tree after
+``make build/test/scoreboard.result``, recompiled 2 of the 19 files of the
+testbench and took 11 s of processor time, so the compiler cache serves the
+unchanged parts of a unit testbench.
+
+The rows below were run with ``scripts/mutants_run.sh ID...``, which is what
+``make mutants`` runs for each row, on a machine loaded about four times over,
+after ``make build/test/random_mixed.result`` and the unit testbenches had
+filled the compiler cache. Every one was killed, apart from M046, which
+survived and is waived. The 13 reconvergence rows took 618 s of processor time
+in all, 540 s of it building.
+
+.. csv-table:: Processor time of single mutants
+   :header-rows: 1
+
+   Row, Test, Build, Test run, Wall time
+   M007, ``random_mixed``, 316 s, 2 s, 605 s
+   M008, ``random_mixed``, 24 s, 1 s, 126 s
+   M034, ``random_mixed``, 45 s, 2 s, 197 s
+   M020, ``reconv``, 30 s, 1 s, 189 s
+   M021, ``reconv``, 29 s, 1 s, 190 s
+   M030, ``scoreboard``, 3 s, 0 s, 15 s
+   M039, ``reconv``, 23 s, 1 s, 199 s
+   M040, ``reconv``, 121 s, 0 s, 403 s
+   M041, ``reconv``, 20 s, 58 s, 442 s
+   M042, ``reconv``, 19 s, 1 s, 135 s
+   M043, ``reconv``, 46 s, 0 s, 181 s
+   M044, ``reconv``, 19 s, 1 s, 87 s
+   M045, ``reconv``, 21 s, 1 s, 79 s
+   M046, ``reconv``, 23 s, 11 s, 139 s
+   M047, ``reconv``, 27 s, 1 s, 101 s
+   M048, ``reconv``, 135 s, 1 s, not kept
+   M049, ``reconv``, 27 s, 1 s, 76 s
+
+The build of M030 took its objects from an earlier build of the same mutant.
+A fault in a module with many instances costs far more than one in a module
+with one, because every instance is generated again (M007 in ``gzws_fifo``
+against M008 in ``gzws_former``).
 
 .. list-table:: Later rows and the check that catches each
    :header-rows: 1
