@@ -1020,23 +1020,22 @@ its rate at 0.67, so the kernels' 0.9 check is a known failure there.
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
-The table gives the sweep as measured on the RTL of commit 2b2e09f. Only the
-``lint`` run of every point has been made, in 447 s of wall time and 136 s of
-processor time for the 16 points and variants on two jobs. The builds of
-``min`` were stopped unfinished after 43 minutes, about two thirds through
-their compilation, and the other points were not built, because the memory
-that a top-level build needs was held by a layout run. No other test of any
-point has therefore been run, and no issue rate of the sweep has been
-measured on this RTL. The last figures measured are those of ``two_banks`` on
-build R (0.656 at full masks and 0.619 at one-row masks, RTL of commit
-43b5452).
+The table gives the sweep as measured on the RTL of commit 2b2e09f. The
+``lint`` run of every point has been made, and every test of ``min`` and
+``eight_warps``. The other points have not been built on this RTL. At
+``eight_warps`` the three rate kernels launch 16 warps, more than the 8
+resident warps of the point, so no launch starts and the cycle watchdog ends
+the run. These runs are known failures of the point, and the issue rate at 8
+warps is not measured. The last rate figures measured are those of
+``two_banks`` on build R (0.656 at full masks and 0.619 at one-row masks, RTL
+of commit 43b5452).
 
 .. csv-table:: Sweep results (passed, failed and known failing runs)
    :header-rows: 1
 
    Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
-   ``min``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``min``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``min``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
+   ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
    ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``one_row``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
@@ -1049,8 +1048,8 @@ build R (0.656 at full masks and 0.619 at one-row masks, RTL of commit
    ``eight_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_warps``, R, 23, 0, 3, "all run", "not measured, the rate kernels do not fit", ``make sweep``, 2b2e09f
+   ``eight_warps``, C, 23, 0, 3, "all run", "not measured, the rate kernels do not fit", ``make sweep``, 2b2e09f
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
