@@ -1199,10 +1199,7 @@ that the cases the proof is about are shown to occur. The one lemma checked by
 ``abc bmc3``, the scheduler's pick round, is checked from every state that
 meets the proved invariants, which makes it unbounded too (below). The hazard
 tasks use the ``bitwuzla`` solver, because ``yices`` does not decide their
-induction step within five minutes. Every ``yices`` task runs with
-``--nounroll``, so that ``yosys-smtbmc`` hands the solver one transition
-function per step instead of expanding the whole model into each step itself,
-which took about as much processor time as the solver.
+induction step within five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1519,8 +1516,7 @@ which stops before the figure is printed. In a copy of the checker with the
 bound cut to 20 cycles, ``credit_exhaust`` on build R failed on
 ``a_wait_bound`` at clock 1975.
 
-The run times below, measured before the ``yices`` tasks ran with
-``--nounroll``, come from runs of each task alone with
+The run times below come from runs of each task alone with
 ``sby -f FILE.sby TASK``, and of the two scheduler files as a whole with
 ``sby -f -j 2``, as ``make formal`` runs them, on an 8-core machine shared
 with other runs. The wall time is the elapsed time and the process time is
@@ -1560,34 +1556,13 @@ result is given in the README.
 Yosys and the solvers included, and their sum. The process time that
 SymbiYosys prints for a task also counts the tasks of its file that finished
 before it, so only the figure of the last task of a file stands for the whole
-file, and the summary leaves these figures out. In the formal stage of the last
-clean ``.ci/run`` before ``--nounroll``, beside the test stage, the last tasks
+file, and the summary leaves these figures out. In the formal stage of a
+clean ``.ci/run`` on commit 2b2e09f, beside the test stage, the last tasks
 gave 47 s for ``gzws_former``, 298 s for ``gzws_hazard``, 116 s for
 ``gzws_operand``, 105 s for ``gzws_reconv``, 131 s for ``gzws_scheduler`` and
 263 s for ``gzws_scheduler_wait``, against 968 s for the stage. The cover tasks
 took most of it: every other task of the two scheduler files had finished after
 4 s and 43 s, and the reconvergence proof after 14 s.
-
-With ``--nounroll`` the reconvergence ``cover`` task began step 18 after about
-40 s of processor time, against about 90 s without it, in runs side by side with
-``sby -f gzws_reconv.sby cover`` on a machine loaded about four times over.
-On that machine, with ``--nounroll``, each file was run by its own
-``make build/formal/NAME.result``, all of them side by side, which is the
-recipe of ``make formal``, with the times below. The
-two scheduler files reached their 1200 s wall-clock limit before their cover
-tasks finished (the ``cover`` task of ``gzws_scheduler`` was at step 25 of 26),
-so they failed there and have no figure of that run.
-
-.. csv-table::
-   :header-rows: 1
-
-   File, Result, Wall time, Processor time
-   ``gzws_former``, "pass, covers at steps 4, 5 and 11", 268 s, 45 s
-   ``gzws_hazard`` (``bitwuzla``), "pass, covers at steps 7, 10, 11 and 14", 1603 s, 352 s
-   ``gzws_operand``, pass, 740 s, 125 s
-   ``gzws_reconv``, "pass, covers at steps 15, 16 and 21", 1141 s, 119 s
-   ``gzws_scheduler``, "time-out after 1200 s, ``invariants`` passed", 1210 s, none
-   ``gzws_scheduler_wait``, "time-out after 1200 s, five tasks passed", 1200 s, none
 
 Mutants
 -------
@@ -1617,39 +1592,10 @@ with ``scripts/sim_build.sh unit scoreboard r`` in a copy of the tree after
 testbench and took 11 s of processor time, so the compiler cache serves the
 unchanged parts of a unit testbench.
 
-The rows below were run with ``scripts/mutants_run.sh ID...``, which is what
-``make mutants`` runs for each row, on a machine loaded about four times over,
-after ``make build/test/random_mixed.result`` and the unit testbenches had
-filled the compiler cache. Every one was killed, apart from M046, which
-survived and is waived. The 13 reconvergence rows took 618 s of processor time
-in all, 540 s of it building.
-
-.. csv-table:: Processor time of single mutants
-   :header-rows: 1
-
-   Row, Test, Build, Test run, Wall time
-   M007, ``random_mixed``, 316 s, 2 s, 605 s
-   M008, ``random_mixed``, 24 s, 1 s, 126 s
-   M034, ``random_mixed``, 45 s, 2 s, 197 s
-   M020, ``reconv``, 30 s, 1 s, 189 s
-   M021, ``reconv``, 29 s, 1 s, 190 s
-   M030, ``scoreboard``, 3 s, 0 s, 15 s
-   M039, ``reconv``, 23 s, 1 s, 199 s
-   M040, ``reconv``, 121 s, 0 s, 403 s
-   M041, ``reconv``, 20 s, 58 s, 442 s
-   M042, ``reconv``, 19 s, 1 s, 135 s
-   M043, ``reconv``, 46 s, 0 s, 181 s
-   M044, ``reconv``, 19 s, 1 s, 87 s
-   M045, ``reconv``, 21 s, 1 s, 79 s
-   M046, ``reconv``, 23 s, 11 s, 139 s
-   M047, ``reconv``, 27 s, 1 s, 101 s
-   M048, ``reconv``, 135 s, 1 s, not kept
-   M049, ``reconv``, 27 s, 1 s, 76 s
-
-The build of M030 took its objects from an earlier build of the same mutant.
 A fault in a module with many instances costs far more than one in a module
 with one, because every instance is generated again (M007 in ``gzws_fifo``
-against M008 in ``gzws_former``).
+took 316 s of processor time to build, against 24 s for M008 in
+``gzws_former``, on a loaded machine).
 
 .. list-table:: Later rows and the check that catches each
    :header-rows: 1

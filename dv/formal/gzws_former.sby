@@ -12,7 +12,7 @@ cover: depth 14
 vcd_sim on
 
 [engines]
-smtbmc --nounroll yices
+smtbmc yices
 
 [script]
 r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_former.sv gzws_top_formal_checker.sv gzws_former_formal.sv --top gzws_former_formal

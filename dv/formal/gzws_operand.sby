@@ -17,8 +17,8 @@ cover: depth 20
 
 [engines]
 prove: abc pdr
-data: smtbmc --nounroll yices
-cover: smtbmc --nounroll yices
+data: smtbmc yices
+cover: smtbmc yices
 
 [script]
 place_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal

@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 22
 
 [engines]
-smtbmc --nounroll yices
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_rr_pick.sv gzws_ram_1rw_tracked.sv gzws_subwarp_count.sv gzws_reconv_stack.sv gzws_reconv_barrier.sv gzws_reconv_merge.sv gzws_reconv_report.sv gzws_reconv.sv gzws_reconv_mask_checker.sv gzws_reconv_formal.sv --top gzws_reconv_formal

@@ -38,16 +38,16 @@ timeout 1200
 
 [engines]
 round: abc bmc3
-bound: smtbmc --nounroll yices
-invariants_g1: smtbmc --nounroll yices
+bound: smtbmc yices
+invariants_g1: smtbmc yices
 round_g1: abc bmc3
-bound_g1: smtbmc --nounroll yices
-cover_g1: smtbmc --nounroll yices
-invariants_g4: smtbmc --nounroll yices
+bound_g1: smtbmc yices
+cover_g1: smtbmc yices
+invariants_g4: smtbmc yices
 round_g4: abc bmc3
-bound_g4: smtbmc --nounroll yices
-cover_g4: smtbmc --nounroll yices
-cover_free: smtbmc --nounroll yices
+bound_g4: smtbmc yices
+cover_g4: smtbmc yices
+cover_free: smtbmc yices
 
 [script]
 round: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
