@@ -1131,45 +1131,46 @@ Every build log (``build/sim/*/build.log``) ends with the processor time of
 the build, Verilator and compiler included, as ``times`` prints it, and every
 test log ends with Verilator's ``cpu`` line for the run.
 
-The figures below were measured on a machine shared with a layout run and
-other builds, which raises processor time, so they compare with each other but
-not with an idle machine.
+The figures below are of one clean ``.ci/run`` on 8 cores (commit 37f61a0).
+The whole run took 1229 s of wall time and 7,560 s of processor time, against
+the aim of half an hour and the target of 6,000 s.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build or run of build C
-     - Compiled at
+   * - Stage
+     - Wall time
      - Processor time
-     - Measured by
-   * - top-level build, empty compiler cache
-     - -O0 throughout
-     - 358 s
-     - the build command of ``make build/sim/top-c/built`` before the change,
-       run alone
-   * - top-level build, empty compiler cache
-     - -O1, test sequence at -O0
-     - 440 s in two attempts (the first was stopped by the out-of-memory
-       killer, and the second took its 8 finished objects from the cache)
-     - ``make build/test/perf_issue_full-c.result``
-   * - the same build with one line of ``rtl/gzws_writeback.sv`` changed, in a
-       copy of the tree sharing the filled cache (76 of 80 compiles taken from
-       the cache)
-     - -O1, test sequence at -O0
-     - 68 s
-     - ``scripts/sim_build.sh top c`` in the copy, as ``make mutants`` builds
-   * - ``perf_issue_full-c``
-     - -O1, test sequence at -O0
-     - 31.9 s
-     - ``make build/test/perf_issue_full-c.result``
-   * - ``credit_exhaust-c``
-     - -O1, test sequence at -O0
-     - 29.2 s
-     - ``make build/test/credit_exhaust-c.result``
+   * - ``make lint``
+     - 79 s
+     - 23 s
+   * - ``make elab`` (builds R, C and the two-instance netlist)
+     - 569 s
+     - 420 s
+   * - ``make formal``
+     - 1021 s
+     - 1025 s
+   * - ``make test`` (144 runs)
+     - 672 s
+     - 3373 s
+   * - ``make coverage``
+     - 7 s
+     - 6 s
+   * - ``make mutants`` (43 rows run)
+     - 550 s
+     - 2713 s
 
-In the ``make test`` stage of the last ``.ci/run`` before the change, with the
-top-level testbench at -O0, the two runs took 150 s and 141 s of processor
-time.
+In the test stage the nine builds took 2,300 s of processor time and the 144
+runs 996 s. The top-level builds took 350 s (build R), 368 s (build C), 259 s
+and 279 s (test builds ``c4`` and ``g1``) and 515 s (the two-build
+testbench), and the unit testbenches 89 s to 149 s each. The longest runs
+were ``sm3_hash-c`` (112 s), ``sm3_hash`` (60 s), ``credit_exhaust-c`` (26 s)
+and ``perf_issue_full-c`` (24 s), against 795 s, 309 s, 141 s and 150 s with
+the top-level testbench at -O0. In the mutants stage the builds took 2,147 s
+and the test runs 231 s. A fault in a module with several instances, or in a
+part of the design that every generated file includes, is compiled afresh in
+full (371 s for M007 in ``gzws_fifo`` and for M028 in the scheduler), and a
+fault elsewhere takes most objects from the compiler cache (12 s to 64 s).
 
 A kernel's ``.max_cycles`` sets the testbench's cycle watchdog, which ends a
 run that hangs, as a mutant can make it. ``perf_issue_full`` (and
@@ -1557,12 +1558,11 @@ Yosys and the solvers included, and their sum. The process time that
 SymbiYosys prints for a task also counts the tasks of its file that finished
 before it, so only the figure of the last task of a file stands for the whole
 file, and the summary leaves these figures out. In the formal stage of a
-clean ``.ci/run`` on commit 2b2e09f, beside the test stage, the last tasks
-gave 47 s for ``gzws_former``, 298 s for ``gzws_hazard``, 116 s for
-``gzws_operand``, 105 s for ``gzws_reconv``, 131 s for ``gzws_scheduler`` and
-263 s for ``gzws_scheduler_wait``, against 968 s for the stage. The cover tasks
-took most of it: every other task of the two scheduler files had finished after
-4 s and 43 s, and the reconvergence proof after 14 s.
+clean ``.ci/run`` (commit 37f61a0), beside the test stage, the files took 52 s
+(``gzws_former``), 279 s (``gzws_hazard``), 121 s (``gzws_operand``), 110 s
+(``gzws_reconv``), 140 s (``gzws_scheduler``) and 323 s
+(``gzws_scheduler_wait``) of processor time, 1025 s in all. The cover tasks
+take most of it.
 
 Mutants
 -------
@@ -1579,11 +1579,9 @@ run are given in the README.
 
 ``make mutants`` makes each mutant's binary and runs its test as two timed
 steps, and reports the processor time of both for every row
-(``build/mutants/seconds.tsv``). In the mutants stage of the last clean
-``.ci/run``, before the rows were timed, the stage took 1270 s and 4254 s of
-processor time. M031 took about 900 s of it, because it hangs
-``perf_issue_full-c`` and is killed only by the kernel's cycle watchdog, so its
-cost follows the ``.max_cycles`` of that kernel. The 21 rows that name a
+(``build/mutants/seconds.tsv``). M031 hangs ``perf_issue_full-c`` and is
+killed by the kernel's cycle watchdog, so its cost follows the ``.max_cycles``
+of that kernel (56 s of run time at 65,000 cycles). The 21 rows that name a
 top-level test each pay a top-level build. Their units sit in no unit
 testbench, apart from the merge stage of M038, whose fault the reconvergence
 testbench runs to its cycle limit. A one-line fault in the scoreboard, built
@@ -1591,11 +1589,6 @@ with ``scripts/sim_build.sh unit scoreboard r`` in a copy of the tree after
 ``make build/test/scoreboard.result``, recompiled 2 of the 19 files of the
 testbench and took 11 s of processor time, so the compiler cache serves the
 unchanged parts of a unit testbench.
-
-A fault in a module with many instances costs far more than one in a module
-with one, because every instance is generated again (M007 in ``gzws_fifo``
-took 316 s of processor time to build, against 24 s for M008 in
-``gzws_former``, on a loaded machine).
 
 .. list-table:: Later rows and the check that catches each
    :header-rows: 1
