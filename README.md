@@ -163,7 +163,12 @@ whole-top layout at the layout sizes passed `make pnr` and whose final netlist
 passed `make gate`. Its figures are those of the table above, and its known
 issues those listed below. Since commit 2b476a3 the RTL has changed only in
 form: the sizes and the variant moved from package constants to module
-parameters, which leaves the logic as it is, and the test suite passes on both.
+parameters of every unit and of `gzws_top`, and the top checks them at
+elaboration. Yosys equivalence checks of the scheduler (builds R and C) and
+of the writeback unit (build R), a comparison of the flattened netlists of the
+top after the operand block's conversion, and the top-level runs compared
+before and after each conversion found no change in the logic. No such check
+covers the whole converted top.
 Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
