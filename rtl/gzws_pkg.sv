@@ -336,23 +336,6 @@ package gzws_pkg;
     pc_t pc;
   } trap_t;
 
-  // register bank mapping, every size involved is a power of two
-  localparam int ROW_BITS = $clog2(ROWS);
-  localparam int BANK_WORD_BITS = REG_W - $clog2(NUM_BANKS);
-
-  // only the low bits of each field select the bank
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [BANK_W-1:0] bank_of(warp_t warp, row_t row, reg_t register_index);
-    return BANK_W'(BANK_W'(register_index) + BANK_W'(warp) + BANK_W'(row));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [BANK_ADDR_W-1:0] bank_address(warp_t warp, row_t row, reg_t register_index);
-    logic [BANK_ADDR_W-1:0] warp_row;
-    warp_row = (BANK_ADDR_W'(warp) << ROW_BITS) | BANK_ADDR_W'(ROWS > 1 ? row : '0);
-    return (warp_row << BANK_WORD_BITS) | BANK_ADDR_W'(register_index >> $clog2(NUM_BANKS));
-  endfunction
-
   function automatic logic is_exec_unit(unit_e unit);
     return unit inside {UNIT_ALU, UNIT_MUL, UNIT_SFU, UNIT_LSU};
   endfunction

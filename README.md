@@ -181,7 +181,7 @@ Variant C has not been laid out, so it is not part of a release.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
-- The package `gzws_pkg` still declares the sizes, set by defines in the file lists, as the defaults of `gzws_top`'s parameters and of the testbenches, formal harnesses, layout sizes and sweep points, although no unit reads them. `make sweep` selects a point by these defines. It also still holds the bank mapping functions that `rtl/gzws_banks.svh` now gives the units, unused.
+- The package `gzws_pkg` still declares the sizes, set by defines in the file lists, as the defaults of `gzws_top`'s parameters and of the testbenches, formal harnesses, layout sizes and sweep points, although no unit reads them. `make sweep` selects a point by these defines.
 - The one line point of `make coverage` not hit is `bank_address` of `rtl/gzws_banks.svh` in the writeback unit, which includes the header and uses only `bank_of`. The coverage table lists the `.sv` files only, so the header counts in the total alone.
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
