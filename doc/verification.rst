@@ -1020,9 +1020,11 @@ its rate at 0.67, so the kernels' 0.9 check is a known failure there.
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
-The table gives the sweep as measured on the RTL of commit 2b2e09f. The
-``lint`` run of every point has been made, and every test of ``min`` and
-``eight_warps``. The other points have not been built on this RTL. At
+The table gives the sweep as measured on the RTL of commits 2b2e09f and
+5911a91, which differ in the parameter form only. The ``lint`` run of every
+point has been made, and every test of ``min``, ``one_row``,
+``sixteen_rows``, ``odd_sizes`` and ``eight_warps``. The other points have
+not been built on this RTL. At
 ``eight_warps`` the three rate kernels launch 16 warps, more than the 8
 resident warps of the point, so no launch starts and the cycle watchdog ends
 the run. These runs are known failures of the point, and the issue rate at 8
@@ -1038,11 +1040,11 @@ of commit 43b5452).
    ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
    ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``one_row``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``one_row``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``sixteen_rows``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``sixteen_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``odd_sizes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``one_row``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
+   ``one_row``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
+   ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
+   ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
+   ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``eight_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
@@ -1133,7 +1135,10 @@ test log ends with Verilator's ``cpu`` line for the run.
 
 The figures below are of one clean ``.ci/run`` on 8 cores (commit 37f61a0).
 The whole run took 1229 s of wall time and 7,560 s of processor time, against
-the aim of half an hour and the target of 6,000 s.
+the aim of half an hour and the target of 6,000 s. A second clean run, on
+commit 4d69b88 and on a machine shared with a sweep and a synthesis, took
+1442 s and 7,750 s (lint 21 s, elab 447 s, formal 1083 s, test 3652 s,
+coverage 7 s and mutants 2540 s of processor time).
 
 .. list-table::
    :header-rows: 1

@@ -134,7 +134,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
-| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1229 s and 7,560 s in all: test 672 s (3373 s), then coverage 7 s (6 s) and mutants 550 s (2713 s), and beside them lint 79 s (23 s), elab 569 s (420 s) and formal 1021 s (1025 s) | | | `.ci/run` | 37f61a0 |
+| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1442 s and 7,750 s in all: test 840 s (3652 s), then coverage 7 s (7 s) and mutants 595 s (2540 s), and beside them lint 78 s (21 s), elab 687 s (447 s) and formal 1196 s (1083 s), on a machine shared with other jobs; 1229 s and 7,560 s on commit 37f61a0 with less load (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
 of each stream over the seeds run, on the RTL of commit 2b476a3.
@@ -175,9 +175,9 @@ Variant C has not been laid out, so it is not part of a release.
 
 - Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
-- A clean `.ci/run` takes 7,560 s of processor time (1229 s of wall time on 8 cores), above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it: 2,300 s of the test stage is nine builds and 2,147 s of the mutants stage is rebuilds, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again (371 s each). Precompiled headers, which would save the parsing of the runtime headers in each of about 80 generated files per build, have not been tried with the compiler cache.
+- A clean `.ci/run` takes 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores), above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it: 2,300 s of the test stage is nine builds and 2,147 s of the mutants stage is rebuilds, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again (371 s each). Precompiled headers, which would save the parsing of the runtime headers in each of about 80 generated files per build, have not been tried with the compiler cache.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min` and `eight_warps`, which passed, except that at `eight_warps` the three rate kernels launch 16 warps, more than the point's 8 resident warps, so the issue rate at 8 warps is not measured (known failures). The other points have not been built on the current RTL, and `max`, `one_row`, `sixteen_rows` and `odd_sizes` have not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
+- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes` and `eight_warps`, which passed, except that at `eight_warps` the three rate kernels launch 16 warps, more than the point's 8 resident warps, so the issue rate at 8 warps is not measured (known failures). `max`, `two_banks`, `eight_rows` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
