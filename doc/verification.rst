@@ -1023,8 +1023,8 @@ run takes about nine minutes of processor time.
 The table gives the sweep as measured on the RTL of commits 2b2e09f and
 5911a91, which differ in the parameter form only. The ``lint`` run of every
 point has been made, and every test of ``min``, ``one_row``,
-``sixteen_rows``, ``odd_sizes`` and ``eight_warps``. The other points have
-not been built on this RTL. At
+``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and ``eight_warps``. The
+other points have not been built on this RTL. At
 ``eight_warps`` the three rate kernels launch 16 warps, more than the 8
 resident warps of the point, so no launch starts and the cycle watchdog ends
 the run. These runs are known failures of the point, and the issue rate at 8
@@ -1047,7 +1047,7 @@ of commit 43b5452).
    ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_rows``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``eight_warps``, R, 23, 0, 3, "all run", "not measured, the rate kernels do not fit", ``make sweep``, 2b2e09f
