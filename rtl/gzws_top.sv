@@ -76,13 +76,16 @@ module gzws_top
   end
 
   // Sizes outside the specified ranges elaborate with a warning only, because the layout
-  // flow builds the block at 2 lanes to keep the routing time practical.
+  // flow builds the block at 2 lanes to keep the routing time practical. The synthesis
+  // frontend (read_slang) cannot elaborate $warning, so synthesis skips the check.
+`ifndef SYNTHESIS
   if (NUM_WARPS < 4 || NUM_WARPS > 32 || WARP_WIDTH < 32 || WARP_WIDTH > 128 ||
       NUM_LANES < 8 || NUM_LANES > 32 || NUM_BANKS < 2 || NUM_BANKS > 8 ||
       NUM_COLLECTORS < 2 || NUM_COLLECTORS > 8 || NUM_REGS < 16 || NUM_REGS > 128 ||
       STACK_DEPTH < 8 || STACK_DEPTH > 32) begin : g_specified_ranges
     $warning("the configuration is outside the specified ranges");
   end
+`endif
 
   // launch
   logic launch_writeback_valid;
