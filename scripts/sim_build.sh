@@ -74,8 +74,8 @@ for unit in "${units[@]}"; do
 done
 
 # Compiled objects are cached by ccache when it is installed. The output is kept in one
-# file per module part and without a precompiled header, because a mutant then changes
-# only a few files and the rest are taken from the cache.
+# file per module part, because a mutant then changes only a few files and the rest are
+# taken from the cache.
 object_cache=
 if command -v ccache > /dev/null; then
   object_cache=ccache
@@ -103,14 +103,20 @@ fi
 # which gcc takes minutes and gigabytes at -O1. It runs once, so the file that holds it is
 # compiled without optimization like the constructors. The unit testbenches drive their
 # traffic from their initial blocks, so they are optimized throughout.
+# gcc rejects a precompiled header made at another optimization level, so that file reads
+# the header of the constructors, which is made at -O0.
 : > "$out/cold.mk"
 if [ "$kind" = top ]; then
   awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}/ && start { if (FNR - start > 5000) print FILENAME; start = 0 }' \
-    "$out"/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$|\1.o: override OPT_FAST = -O0|' > "$out/cold.mk"
+    "$out"/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$|\1.o|' | while read -r object; do
+    echo "$object: override OPT_FAST = -O0"
+    echo "$object: override VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+    echo "$object: \$(VK_PCH_H).slow.gch"
+  done > "$out/cold.mk"
 fi
 
 if make -C "$out" -j "$jobs" -f "V$top.mk" -f cold.mk OBJCACHE="$object_cache" \
-  VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL="$opt_fast" sim >> "$log" 2>&1; then
+  OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL="$opt_fast" sim >> "$log" 2>&1; then
   echo ok > "$out/built"
 else
   echo failed > "$out/built"
