@@ -75,11 +75,13 @@ done
 
 # Compiled objects are cached by ccache when it is installed. The output is kept in one
 # file per module part, because a mutant then changes only a few files and the rest are
-# taken from the cache.
+# taken from the cache. In depend mode ccache takes the include files from the compiler's
+# dependency output, so a miss does not also run the preprocessor.
 object_cache=
 if command -v ccache > /dev/null; then
   object_cache=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_DEPEND=1
 fi
 
 # SIM_COVERAGE=0 leaves the coverage points out, for a binary whose runs no merge reads
