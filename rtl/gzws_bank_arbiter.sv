@@ -10,8 +10,7 @@ module gzws_bank_arbiter
     parameter variant_e VARIANT,
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
     localparam int SOURCE_W = $clog2(NUM_SOURCES),
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,

@@ -3,9 +3,15 @@
 // the package also serves the testbench and both builds, so a parameter one build leaves unused is expected
 lint_off -rule UNUSEDPARAM -file "*/gzws_pkg.sv"
 
+// Every module that takes the bank sizes gets all three, and most use only one or two. The
+// waiver needs -match, because a file waiver alone does not reach the lines of an include.
+lint_off -rule UNUSEDPARAM -file "*/gzws_bank_sizes.svh" -match "*"
+
 // the package still declares the sizes for the units that read them from it, so the size
-// parameters and the widths of gzws_types.svh hide those names in the units that take them
+// parameters and the widths of gzws_types.svh and gzws_bank_sizes.svh hide those names in
+// the units that take them
 lint_off -rule VARHIDDEN -file "*/gzws_types.svh"
+lint_off -rule VARHIDDEN -file "*/gzws_bank_sizes.svh"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_scoreboard_checker.sv"
 lint_off -rule VARHIDDEN -file "*/gzws_scheduler.sv"

@@ -9,8 +9,7 @@ module gzws_operand
     parameter int NUM_REGS,
     parameter variant_e VARIANT,
     localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,

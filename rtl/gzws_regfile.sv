@@ -7,9 +7,8 @@ module gzws_regfile
     parameter int NUM_BANKS,
     parameter int NUM_REGS,
     parameter variant_e VARIANT,
-    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int BANK_DEPTH = NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS,
-    localparam int BANK_ADDR_W = $clog2(BANK_DEPTH)
+    `include "gzws_bank_sizes.svh"
+    localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1
 ) (
     input logic clk,
 

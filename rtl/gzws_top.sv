@@ -12,9 +12,7 @@ module gzws_top
     parameter variant_e VARIANT = gzws_pkg::VARIANT,
     parameter int GROUP_WAIT_LIMIT = gzws_pkg::GROUP_WAIT_LIMIT,
     parameter int CREDIT_WAIT_LIMIT = gzws_pkg::CREDIT_WAIT_LIMIT,
-    localparam int BANK_ADDR_W = $clog2(
-        NUM_WARPS * (WARP_WIDTH / NUM_LANES) * NUM_REGS / NUM_BANKS
-    ),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,

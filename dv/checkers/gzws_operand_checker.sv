@@ -9,7 +9,7 @@ module gzws_operand_checker
     parameter int NUM_REGS,
     parameter variant_e VARIANT,
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,

@@ -11,8 +11,7 @@ module gzws_operand_rows_checker
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
     localparam int COLLECT_BOUND = READ_WAIT_MAX + NUM_COLLECTORS * NUM_SOURCES - 1,
     localparam int AGE_W = $clog2(COLLECT_BOUND + 1),
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,

@@ -12,8 +12,7 @@ module gzws_write_slots_checker
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
     localparam int SLICE_LANES = NUM_LANES / NUM_SLICES,
     localparam int SLOT_COUNT_W = $clog2(WRITE_SLOT_DEPTH + 1),
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,

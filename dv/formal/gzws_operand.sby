@@ -38,6 +38,7 @@ opt -fast
 dv/formal/sizes.f
 rtl/gzws_pkg.sv
 dv/formal/gzws_ram_1rw_free.sv
+rtl/gzws_bank_sizes.svh
 rtl/gzws_types.svh
 rtl/gzws_banks.svh
 rtl/gzws_collector.sv
