@@ -183,11 +183,16 @@ through Verilator 5.052 (lint and ``--binary``), slang and Yosys
   constant expression (``$bits`` of a record as a payload width, or a width
   declared in the class).
 
-The register bank mapping of the register file section (``bank_of`` and
-``bank_address``) is declared once, in ``rtl/gzws_banks.svh``, which a module
-includes in its body. The module declares ``NUM_BANKS`` and the bank widths
-``BANK_W`` and ``BANK_ADDR_W`` in its parameter list, because its ports need
-them. A package function with size arguments was not taken, because its
+The bank sizes ``BANK_W``, ``BANK_DEPTH`` and ``BANK_ADDR_W`` are derived
+once, in ``rtl/gzws_bank_sizes.svh``. A module that takes ``NUM_BANKS`` with
+the other sizes includes it in its parameter list, ahead of
+``rtl/gzws_types.svh`` where it has both, because its ports need the widths.
+The register bank mapping of the register file section is declared once as
+well, one function per header, and a module includes in its body only the
+functions it calls: ``bank_of`` from ``rtl/gzws_bank_of.svh`` and
+``bank_address`` from ``rtl/gzws_bank_address.svh``. A function that a module
+included but never called would leave lines in that module that no test can
+reach. A package function with size arguments was not taken, because its
 result width could not follow the sizes and every call would need casts.
 
 Every unit and the top take their parameters in this form, and no unit reads

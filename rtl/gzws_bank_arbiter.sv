@@ -76,7 +76,8 @@ module gzws_bank_arbiter
   logic [NUM_SOURCES-1:0] new_is_leader;
   lanes_t write_lanes[NUM_BANKS];
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
+  `include "gzws_bank_address.svh"
 
   function automatic int slice_of(int lane);
     return (VARIANT == VARIANT_C) ? lane : 0;

@@ -48,7 +48,8 @@ module gzws_write_slots
 
   typedef logic [BANK_W-1:0] bank_t;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
+  `include "gzws_bank_address.svh"
 
   typedef struct packed {
     logic [TAG_W-1:0]        tag;

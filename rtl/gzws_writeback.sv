@@ -52,7 +52,7 @@ module gzws_writeback
     slot_mask_t need;
   } skid_entry_t;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
 
   // skids
   skid_entry_t   [NUM_EXEC_UNITS-1:0]                                skid_push_data;

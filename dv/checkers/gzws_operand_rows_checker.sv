@@ -61,7 +61,8 @@ module gzws_operand_rows_checker
   logic       [NUM_COLLECTORS-1:0]                                   read_alloc_ok;
   logic       [NUM_COLLECTORS-1:0]                                   read_progress_ok;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
+  `include "gzws_bank_address.svh"
 
   function automatic int slice_of(int lane);
     return (VARIANT == VARIANT_C) ? lane : 0;

@@ -44,7 +44,8 @@ module gzws_write_slots_checker
   logic slots_within_depth;
   logic slot_push_room;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
+  `include "gzws_bank_address.svh"
 
   assign launch_bank = int'(bank_of(
       launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index

@@ -67,7 +67,8 @@ module gzws_writeback_checker
   logic [NUM_SLICES-1:0][NUM_BANKS-1:0] queue_writers_ok;
   logic unused_other_errors;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
+  `include "gzws_bank_address.svh"
 
   assign unused_other_errors = ^{
       writeback_csr_error[NUM_ERRORS-1:ERR_RECORD_IDLE_WARP+1],

@@ -40,7 +40,8 @@ rtl/gzws_pkg.sv
 dv/formal/gzws_ram_1rw_free.sv
 rtl/gzws_bank_sizes.svh
 rtl/gzws_types.svh
-rtl/gzws_banks.svh
+rtl/gzws_bank_of.svh
+rtl/gzws_bank_address.svh
 rtl/gzws_collector.sv
 rtl/gzws_bank_arbiter.sv
 rtl/gzws_regfile.sv

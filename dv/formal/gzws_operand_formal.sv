@@ -16,7 +16,7 @@ module gzws_operand_formal
   localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1;
   localparam int SOURCE_W = $clog2(NUM_SOURCES);
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
 
   function automatic lanes_t slice_lanes(int slice);
     lanes_t lanes;

@@ -58,7 +58,7 @@ plan, proofs and mutants in `doc/verification.rst`, synthesis and layout in
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, the headers of sized records (`gzws_types.svh`) and of the bank mapping (`gzws_banks.svh`), and the file lists `gzws_r.f` and `gzws_c.f` |
+| `rtl/` | RTL, one module per file, the headers of sized records (`gzws_types.svh`), of the bank sizes (`gzws_bank_sizes.svh`) and of the two bank mapping functions (`gzws_bank_of.svh`, `gzws_bank_address.svh`), and the file lists `gzws_r.f` and `gzws_c.f` |
 | `dv/checkers/` | bound assertion checkers and measurement probes |
 | `dv/units/` | unit testbenches of the scoreboard, the reconvergence unit and the operand path |
 | `dv/tb/`, `dv/model/` | top-level testbenches (one build, and a build R and a build C instance side by side) and the transaction-level reference model |
