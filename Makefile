@@ -164,7 +164,8 @@ $(foreach index,$(wordlist 2,$(words $(FORMAL_RESULTS)),$(shell seq $(words $(FO
 formal: $(FORMAL_RESULTS)
 	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
 	@status=0; total=0; for name in $(FORMAL_NAMES); do \
-	  read -r wall cpu < build/formal/$$name.seconds; total=$$((total + cpu)); \
+	  read -r wall cpu < build/formal/$$name.seconds; \
+	  case $$cpu in ''|*[!0-9]*) status=1 ;; *) total=$$((total + cpu)) ;; esac; \
 	  echo "sby $$name, $$wall s, processor time $$cpu s"; \
 	  known=$$(awk -v name="$$name.sby" '$$1 == name { $$1 = ""; print }' dv/tests/known_failing.list 2>/dev/null); \
 	  if [ "$$(cat build/formal/$$name.result)" = pass ]; then \
@@ -182,14 +183,14 @@ formal: $(FORMAL_RESULTS)
 # counts the tasks that ran beside it, so the summary leaves it out.
 build/formal/%.result: dv/formal/%.sby FORCE
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
+	@. scripts/run_results.sh; start=$$(date +%s); \
 	if sby -f -j $(FORMAL_JOBS) --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
 	    ! grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$*.log; then \
 	  echo pass > $@; else echo fail > $@; fi; \
 	times > build/formal/$*.times; \
-	awk -v wall=$$(($$(date +%s) - start)) 'NR == 2 { for (i = 1; i <= 2; i++) { \
-	  split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
-	  END { printf "%d %.0f\n", wall, total }' build/formal/$*.times > build/formal/$*.seconds
+	cpu=$$(children_seconds build/formal/$*.times) || \
+	  { cpu=unknown; echo fail > $@; echo "unreadable times output in build/formal/$*.times" >> build/formal/$*.log; }; \
+	echo "$$(($$(date +%s) - start)) $$cpu" > build/formal/$*.seconds
 
 # build C at each fetch-group size, with the issue rate and the group figures of each kernel
 GROUP_SIZES ?= 1 2 4 16

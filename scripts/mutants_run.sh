@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: mutants_run.sh [ID...]
 set -euo pipefail
+. "$(dirname "$0")/run_results.sh"
 
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
@@ -34,18 +35,10 @@ prove_equivalent() {
     grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
 }
 
-# Sets seconds to the processor time of the finished children of this shell. It must not
-# run in a command substitution, whose subshell has no children of its own.
-children_seconds() {
-  times > "$1"
-  seconds=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
-    END { printf "%d", total }' "$1")
-}
-
 # one mutant: copy, apply, build and run its test
 run_one() {
   local work=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local dir=$work/$id outcome result sim_dir start seconds cpu_start cpu_built cpu_run
+  local dir=$work/$id outcome result sim_dir start cpu_start cpu_built cpu_run cpu_end
   mkdir -p "$dir"
   cp -r rtl dv scripts Makefile "$dir"
   if [ "$(sed -n "${line}p" "$dir/$file" | sed -e 's/^[ \t]*//' -e 's/[ \t\r]*$//')" != "$old" ]; then
@@ -63,18 +56,18 @@ run_one() {
     return
   fi
   start=$SECONDS
-  children_seconds "$dir/times"
-  cpu_start=$seconds
+  times > "$dir/times"
+  cpu_start=$(children_seconds "$dir/times")
   make -C "$dir" --no-print-directory "$sim_dir/built" SIM_JOBS=2 > "$dir/make.log" 2>&1 || true
-  children_seconds "$dir/times"
-  cpu_built=$seconds
+  times > "$dir/times"
+  cpu_built=$(children_seconds "$dir/times")
   if ! make -C "$dir" --no-print-directory "build/test/$test.result" \
     SIM_JOBS=2 TEST_TIMEOUT="$MUTANT_TIMEOUT" >> "$dir/make.log" 2>&1; then
     echo "no such test" > "$work/$id.outcome"
     return
   fi
-  children_seconds "$dir/times"
-  cpu_run=$seconds
+  times > "$dir/times"
+  cpu_run=$(children_seconds "$dir/times")
   result=$(cat "$dir/build/test/$test.result")
   case $result in
     pass)
@@ -93,10 +86,14 @@ run_one() {
   cp "$dir/$sim_dir/build.log" "build/mutants/$id.build.log" 2> /dev/null || true
   echo "$outcome" > "$work/$id.outcome"
 
-  # build, run and total processor seconds, an eqy check counting in the total
-  children_seconds "$dir/times"
-  printf '%d\t%d\t%d\t%d\n' $((cpu_built - cpu_start)) $((cpu_run - cpu_built)) \
-    $((seconds - cpu_start)) $((SECONDS - start)) > "$work/$id.seconds"
+  # build, run and total processor seconds, an eqy check counting in the total, left out
+  # when a times output could not be read
+  times > "$dir/times"
+  cpu_end=$(children_seconds "$dir/times")
+  if [ -n "$cpu_start" ] && [ -n "$cpu_built" ] && [ -n "$cpu_run" ] && [ -n "$cpu_end" ]; then
+    printf '%d\t%d\t%d\t%d\n' $((cpu_built - cpu_start)) $((cpu_run - cpu_built)) \
+      $((cpu_end - cpu_start)) $((SECONDS - start)) > "$work/$id.seconds"
+  fi
   rm -rf "$dir"
 }
 

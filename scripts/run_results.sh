@@ -1,4 +1,4 @@
-# sourced by the summary and coverage scripts
+# sourced by the summary, coverage and mutant scripts, the formal recipe and CI
 known_list=dv/tests/known_failing.list
 passed=0
 failed=0
@@ -23,4 +23,17 @@ count_run() {
     failed=$((failed + 1))
   fi
   return 0
+}
+
+# Prints the processor time in whole seconds, user and system, of the children line of the
+# output of times that ends file $1, and fails on any other last line. times must run in the
+# shell whose children are counted, not in a command substitution, whose subshell has no
+# children of its own.
+children_seconds() {
+  tail -n 1 "$1" 2> /dev/null | awk 'NF == 2 && $1 ~ /^[0-9]+m[0-9.]+s$/ && $2 ~ /^[0-9]+m[0-9.]+s$/ {
+      for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+      printf "%d\n", total
+      found = 1
+    }
+    END { exit !found }'
 }
