@@ -753,10 +753,19 @@ Verilator gives a line point to each block of procedural statements and a
 branch point to each if, else, case and ?: arm. A continuous assignment has no
 line point, and only its ?: arms are counted as branches, so most of the
 continuous assignments of the RTL are not measured by the line and branch
-figures. A point is counted once per source position, whatever the instance
-or build. Expression, toggle and FSM coverage are not collected, and a
+figures. A point is counted once per source position and module, whatever the
+instance or build. Expression, toggle and FSM coverage are not collected, and a
 generate branch that neither shipped build elaborates has no points. The
 exclusions, each with its reason, are in ``dv/coverage/exclusions``.
+
+The report has a row for each ``.sv`` file of the two file lists and for each
+header in ``rtl/``, and it fails when a file with line or branch points has no
+row, so the rows add up to the total. A header has points only in its
+functions, and they count once in every RTL module that includes it. The bound
+checkers include the bank headers too, and their copies are left out with the
+rest of the checker code. The headers of sizes and records have no points. A
+module includes only the bank functions it calls (:doc:`design`, Parameters),
+so it holds no copy of a function that no test can reach.
 
 Cover points
 ~~~~~~~~~~~~

@@ -39,15 +39,21 @@ done
 verilator_coverage --write "$report/merged.dat" "${data[@]}" > "$report/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge, see $report/merge.log"
 
-# Every point is counted once per source position, so the parameter suffix of its module is
-# dropped and its instance path is replaced before verilator_coverage merges the points
-# again. The path becomes the file name for a line or branch of the rtl, so that the
-# hierarchy report gives the figures of each file, and cover for a cover point.
-awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
+# Every point is counted once per source position and module, so the parameter suffix of
+# its module is dropped and its instance path is replaced before verilator_coverage merges
+# the points again. The path becomes the file name for a line or branch of the rtl, so that
+# the hierarchy report gives the figures of each file, and cover for a cover point. The
+# function lines of a header count in every rtl module that includes it, and the copies in
+# checkers are dropped with the rest of the checkers. The report reads a dot in a path as a
+# level of the hierarchy, so the dot of a header's suffix becomes an underscore.
+modules=$(basename -a -s .sv rtl/*.sv | paste -sd ' ' -)
+awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" -v modules="$modules" '
   function field(name) {
     return match(key, "\001" name "\002[^\001\047]*") ? substr(key, RSTART + length(name) + 2, RLENGTH - length(name) - 2) : ""
   }
   BEGIN {
+    split(modules, module_list, " ")
+    for (number in module_list) rtl_module[module_list[number]] = 1
     while ((getline entry < exclusions) > 0) {
       if (entry ~ /^[[:space:]]*(#|$)/) continue
       if (split(entry, part, /[[:space:]]+/) < 3 || part[2] !~ /^[0-9]+(-[0-9]+)?(:[a-z_]+)?$/) {
@@ -73,9 +79,12 @@ awk -v exclusions="$exclusions" -v excluded_out="$report/excluded.txt" '
     page = field("page")
     rtl = type == "line" || type == "branch"
     if (type == "" || file == "" || rtl && file !~ /^rtl\//) next
-    if (index(page, "__") > 0) sub(/\001page\002[^\001\047]*/, "\001page\002" substr(page, 1, index(page, "__") - 1), key)
+    if (index(page, "__") > 0) page = substr(page, 1, index(page, "__") - 1)
+    if (rtl && file ~ /\.svh$/ && !(substr(page, index(page, "/") + 1) in rtl_module)) next
+    sub(/\001page\002[^\001\047]*/, "\001page\002" page, key)
     name = rtl ? file : "cover"
     gsub(/^.*\/|\.sv$/, "", name)
+    gsub(/\./, "_", name)
     sub(/\001h\002[^\001\047]*/, "\001h\002" name, key)
     point = substr(key, 1, length(key) - length($NF))
     for (waiver = 1; rtl && waiver <= count; waiver++) {
@@ -137,17 +146,29 @@ column() {
 }
 
 printf '%-26s %18s %18s  %s\n' file lines branches "first uncovered lines"
+declare -A shown
 while read -r source; do
-  name=$(basename "$source" .sv)
+  file=$(basename "$source")
+  name=${file%.sv}
+  name=${name//./_}
+  shown[$name]=1
   if [ -z "${total[$name line]:-}${total[$name branch]:-}" ]; then
-    printf '%-26s %18s %18s\n' "$name.sv" "no points" ""
+    printf '%-26s %18s %18s\n' "$file" "no points" ""
     continue
   fi
-  uncovered=$(awk 'FNR > 1 && /^[%~]/ && ++count <= 8 { print FNR - 1 }' "$report/annotated/$name.sv" | paste -sd ' ' -) ||
-    fail "no annotated $name.sv in $report/annotated"
-  printf '%-26s %s %s  %s\n' "$name.sv" "$(column "$name" line)" "$(column "$name" branch)" "$uncovered"
-done < <(grep -h '^rtl/.*\.sv$' rtl/gzws_r.f rtl/gzws_c.f | sort -u)
+  uncovered=$(awk 'FNR > 1 && /^[%~]/ && ++count <= 8 { print FNR - 1 }' "$report/annotated/$file" | paste -sd ' ' -) ||
+    fail "no annotated $file in $report/annotated"
+  printf '%-26s %s %s  %s\n' "$file" "$(column "$name" line)" "$(column "$name" branch)" "$uncovered"
+done < <(grep -h '^rtl/.*\.sv$' rtl/gzws_r.f rtl/gzws_c.f | sort -u; ls rtl/*.svh)
 printf '%-26s %s %s\n' total "$(column all line)" "$(column all branch)"
+
+# a line or branch point outside the files of the table would count in the total alone
+for key in "${!total[@]}"; do
+  name=${key% *}
+  case ${key##* } in
+    line | branch) [ "$name" = all ] || [ -n "${shown[$name]:-}" ] || fail "points of $name have no row" ;;
+  esac
+done
 
 echo
 if [ -s "$report/excluded.txt" ]; then

@@ -90,8 +90,8 @@ as failed. `make elab` reads both builds, and one netlist with an instance of ea
 combinational loop, undriven wire or multiply driven net. CI (`.ci/run`) also
 runs `make formal`, `make coverage` and `make mutants`, and prints every stage
 with its wall and processor time. `make coverage` fails when a figure is below its
-target, when an exclusion no longer matches its line, or when the data of a
-run is missing. `make perf-seeds`, `make perf-groups` and
+target, when an exclusion no longer matches its line, when the data of a
+run is missing, or when an RTL file or header with points has no row in its table. `make perf-seeds`, `make perf-groups` and
 `make sweep` run outside CI, and so do `make synth`, `make pnr`, `make cells`
 and `make gate`, which use the OpenROAD flow. `make synth` synthesizes both
 builds at full size. `make pnr` lays out the whole top of variant R at the
@@ -126,7 +126,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | issue rate with two banks per lane, full and one-row masks | none (two single-port banks bound it at 0.67) | 0.656 and 0.619 | | | `make sweep` (`two_banks`) | 43b5452 |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) | |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) | |
-| line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 99.7 % (441 of 442) | | | `make coverage` | |
+| line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 100 % (435 of 435) | | | `make coverage` | |
 | branch coverage of the RTL, both builds merged | 90 % | 100 % (485 of 485) | | | `make coverage` | |
 | test-plan cover points hit, both builds merged | all | 29 of 29 | | | `make coverage` | |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
@@ -182,7 +182,6 @@ Variant C has not been laid out, so it is not part of a release.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
 - The package `gzws_pkg` still declares the sizes, set by defines in the file lists, as the defaults of `gzws_top`'s parameters and of the testbenches, formal harnesses, layout sizes and sweep points, although no unit reads them. `make sweep` selects a point by these defines.
-- The one line point of `make coverage` not hit is `bank_address` of `rtl/gzws_banks.svh` in the writeback unit, which includes the header and uses only `bank_of`. The coverage table lists the `.sv` files only, so the header counts in the total alone.
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
