@@ -1142,6 +1142,12 @@ Every build log (``build/sim/*/build.log``) ends with the processor time of
 the build, Verilator and compiler included, as ``times`` prints it, and every
 test log ends with Verilator's ``cpu`` line for the run.
 
+The processor time of a stage, of a formal file and of a mutant is read from
+the children's line of the shell's ``times`` by one function of
+``scripts/run_results.sh``, in whole seconds. A line that it cannot read fails
+the formal file, leaves the mutant's row out of ``build/mutants/seconds.tsv``
+and shows the stage's processor time as unknown, so it is never taken as zero.
+
 The figures below are of one clean ``.ci/run`` on 8 cores (commit 37f61a0).
 The whole run took 1229 s of wall time and 7,560 s of processor time, against
 the aim of half an hour and the target of 6,000 s. A second clean run, on

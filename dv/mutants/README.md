@@ -38,7 +38,7 @@ Rows are only added by later draws. Before it draws, the script checks every row
 
 ## Running
 
-`make mutants` runs every row, and `scripts/mutants_run.sh ID...` runs the rows named. Each test must first pass on the unmodified tree, and those runs are the results of `make test` when they are current, so they are not repeated. The rows of a test that fails there are reported as not run. Every mutant is then built in its own copy of `rtl/`, `dv/`, `scripts/` and the Makefile, `MUTANT_JOBS` at a time (the processor count by default), starting with the rows whose test took the most processor time in its unmutated run. The copies share the tree's compiler cache (`build/ccache`), so a mutant compiles only the few generated files that its fault changes. Logs go to `build/mutants/`. The binary of each mutant is made first and its test run after it. The processor time of each step (Verilator, the compiler and the test run) and the wall time of the mutant go to `build/mutants/seconds.tsv`, with the eqy check of a survivor counted in its total, and the report gives the build and run seconds of every row and their sums. `build/mutants/ID.build.log` keeps the Verilator log of the mutant's build, whose last line gives Verilator's own processor time.
+`make mutants` runs every row, and `scripts/mutants_run.sh ID...` runs the rows named. Each test must first pass on the unmodified tree, and those runs are the results of `make test` when they are current, so they are not repeated. The rows of a test that fails there are reported as not run. Every mutant is then built in its own copy of `rtl/`, `dv/`, `scripts/` and the Makefile, `MUTANT_JOBS` at a time (the processor count by default), starting with the rows whose test took the most processor time in its unmutated run. The copies share the tree's compiler cache (`build/ccache`), so a mutant compiles only the few generated files that its fault changes. Logs go to `build/mutants/`. The binary of each mutant is made first and its test run after it. The processor time of each step (Verilator, the compiler and the test run) and the wall time of the mutant go to `build/mutants/seconds.tsv`, with the eqy check of a survivor counted in its total, and the report gives the build and run seconds of every row and their sums. A row whose processor time could not be read from `times` is left out of that file and shows no seconds in the report. `build/mutants/ID.build.log` keeps the Verilator log of the mutant's build, whose last line gives Verilator's own processor time.
 
 | Outcome | Meaning |
 |---|---|
