@@ -169,6 +169,11 @@ of the writeback unit (build R), a comparison of the flattened netlists of the
 top after the operand block's conversion, and the top-level runs compared
 before and after each conversion found no change in the logic. No such check
 covers the whole converted top.
+The bank sizes then moved into `rtl/gzws_bank_sizes.svh` and the bank
+mapping header was split in two. For both builds, the whole top read into
+Yosys with `read_slang` and processed with `proc` and `opt_clean` before and
+after that change had the same cell counts by type and width, the same
+memories and the same public wires, and `make test` passed.
 Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
