@@ -190,6 +190,9 @@ has a bit set only for each source the form names.
      - Meaning
    * - ``.warps N``
      - launches (default 1), launch *i* being the *i*-th header presented
+   * - ``.resident_warps N``
+     - N launches, or ``NUM_WARPS`` where the build holds fewer warps. Where a
+       kernel gives this and ``.warps``, the later line sets the count
    * - ``.threads N``
      - threads per launch (default ``WARP_WIDTH``)
    * - ``.threads_list N0 N1 ...``

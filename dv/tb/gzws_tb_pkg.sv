@@ -612,6 +612,10 @@ package gzws_tb_pkg;
         tokens = directives[index];
         case (tokens[0])
           ".warps": warp_count = int'(number(line, tokens[1]));
+          ".resident_warps": begin
+            warp_count = int'(number(line, tokens[1]));
+            if (warp_count > NUM_WARPS) warp_count = NUM_WARPS;
+          end
           ".threads": default_threads = int'(number(line, tokens[1]));
           ".threads_list": begin
             thread_counts.delete();
