@@ -652,7 +652,10 @@ below. Each kernel keeps its own masks, loads, loop counts and figures.
 
 ``perf_issue_row`` runs its own stream of the same kind on other registers,
 and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
-destination removed.
+destination removed. ``perf_issue_full``, ``perf_issue_row`` and
+``perf_issue_scattered``, and the kernels that include them, follow
+``perf_warps.s`` with ``.resident_warps 16``, so they launch 16 warps at the
+shipped builds and as many as the build holds at a sweep point with fewer.
 
 Corner cases and reset
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,6 @@
-# issue rate on a dependency-free two-source ALU stream with random registers, sixteen full warps and always-ready units
+# issue rate on a dependency-free two-source ALU stream with random registers, up to sixteen full warps and always-ready units
 .include common/perf_warps.s
+.resident_warps 16
 .knob target_issue_rate 0.9
 .knob check_collect_p99 6
 .max_cycles 65000

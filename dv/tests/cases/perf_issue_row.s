@@ -1,5 +1,6 @@
-# issue rate on a dependency-free two-source ALU stream with random registers, sixteen one-row warps and always-ready units
+# issue rate on a dependency-free two-source ALU stream with random registers, up to sixteen one-row warps and always-ready units
 .include common/perf_warps.s
+.resident_warps 16
 .threads 16
 .knob target_issue_rate 0.9
 .knob check_collect_p99 6

@@ -1,5 +1,6 @@
-# issue rate on a dependency-free two-source ALU stream with random registers and sixteen quarter-full warps, each keeping one thread per lane column in a row drawn by a hash of warp and lane
+# issue rate on a dependency-free two-source ALU stream with random registers and up to sixteen quarter-full warps, each keeping one thread per lane column in a row drawn by a hash of warp and lane
 .include common/perf_warps.s
+.resident_warps 16
 .init r61 lane
 .init r62 row
 .init r63 warp
