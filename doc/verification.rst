@@ -1026,17 +1026,15 @@ its rate at 0.67, so the kernels' 0.9 check is a known failure there.
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
-The table gives the sweep as measured on the RTL of commits 2b2e09f and
-5911a91, which differ in the parameter form only. The ``lint`` run of every
-point has been made, and every test of ``min``, ``one_row``,
-``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and ``eight_warps``. The
-other points have not been built on this RTL. At
-``eight_warps`` the three rate kernels launch 16 warps, more than the 8
-resident warps of the point, so no launch starts and the cycle watchdog ends
-the run. These runs are known failures of the point, and the issue rate at 8
-warps is not measured. The last rate figures measured are those of
-``two_banks`` on build R (0.656 at full masks and 0.619 at one-row masks, RTL
-of commit 43b5452).
+The table gives the sweep as measured on the RTL of the commit in its last
+column. Commits 2b2e09f and 5911a91 differ in the parameter form only. The
+``lint`` run of every point has been made, and every test of ``min``,
+``one_row``, ``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and
+``eight_warps``. The other points have not been built on this RTL. The issue
+rates are those of ``perf_issue_full``, ``perf_issue_row`` and
+``perf_issue_scattered``, in that order. The last rate figures measured at
+``two_banks`` are those of build R (0.656 at full masks and 0.619 at one-row
+masks, RTL of commit 43b5452).
 
 .. csv-table:: Sweep results (passed, failed and known failing runs)
    :header-rows: 1
@@ -1056,8 +1054,35 @@ of commit 43b5452).
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 23, 0, 3, "all run", "not measured, the rate kernels do not fit", ``make sweep``, 2b2e09f
-   ``eight_warps``, C, 23, 0, 3, "all run", "not measured, the rate kernels do not fit", ``make sweep``, 2b2e09f
+   ``eight_warps``, R, 26, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, b21c14f
+   ``eight_warps``, C, 26, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, b21c14f
+
+The rate kernels launch as many warps as the build holds, up to 16, so at
+``eight_warps`` they run on 8 warps, 4 banks and 4 collectors, the smallest
+configuration at which the specification states the issue-rate target. Every
+run met 0.9. The table below gives the runs of ``make sweep`` at the seeds of
+``dv/tests/sweep.list``, and the lowest and highest issue rate of each kernel
+on seeds 32 to 41, run on the point's binaries with
+``scripts/run_test.sh KEY kernel/KERNEL build/sim/top-VARIANT-sweep-eight_warps SEED``.
+The collect-latency median and 99th percentile were the same on every seed of
+a kernel and variant. Full and one-row masks give the same figures on both
+variants. This is expected, because the point gives both variants the same
+collectors and fetch groups, and with these masks every lane of a sub-warp
+carries the same row in either packing, so its reads and writes meet the same
+banks. The median of 3 cycles of the scattered masks on variant C is
+measured at full writeback load, and the specification's median of 2 applies
+at half load.
+
+.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit b21c14f)
+   :header-rows: 1
+
+   Kernel, Variant, Seed, Issue rate, Collect-latency median, 99th percentile, Issue rate on seeds 32 to 41
+   ``perf_issue_full``, R, 28, 0.9980, 2, 4, 0.9968 to 0.9980
+   ``perf_issue_row``, R, 29, 0.9475, 2, 5, 0.9422 to 0.9547
+   ``perf_issue_scattered``, R, 32, 0.9967, 1, 3, 0.9961 to 0.9967
+   ``perf_issue_full``, C, 28, 0.9980, 2, 4, 0.9968 to 0.9980
+   ``perf_issue_row``, C, 29, 0.9475, 2, 5, 0.9422 to 0.9547
+   ``perf_issue_scattered``, C, 32, 0.9153, 3, 5, 0.9056 to 0.9211
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
