@@ -11,7 +11,7 @@ timeout 1200
 
 [engines]
 invariants: smtbmc yices
-cover: smtbmc yices
+cover: smtbmc boolector
 
 [script]
 invariants: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal

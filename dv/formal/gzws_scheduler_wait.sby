@@ -42,11 +42,11 @@ bound: smtbmc yices
 invariants_g1: smtbmc yices
 round_g1: abc bmc3
 bound_g1: smtbmc yices
-cover_g1: smtbmc yices
+cover_g1: smtbmc boolector
 invariants_g4: smtbmc yices
 round_g4: abc bmc3
 bound_g4: smtbmc yices
-cover_g4: smtbmc yices
+cover_g4: smtbmc boolector
 cover_free: smtbmc yices
 
 [script]
