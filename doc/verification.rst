@@ -1169,6 +1169,18 @@ than 2 GB. It runs once per test, so the file that holds it is compiled at -O0.
 The unit testbenches drive their traffic from their initial blocks and are
 optimized throughout.
 
+Every generated C++ file starts by including one header, which pulls in the
+Verilator runtime headers and the header of every generated class. The
+makefile that Verilator writes precompiles it twice, at -O1 for the optimized
+files and at -O0 for the constructor files, and ``scripts/sim_build.sh`` has
+every file read its precompiled copy. The file that holds the test sequence
+is compiled at -O0 and reads the -O0 copy, because gcc rejects a precompiled
+header made at another optimization level. Because every file includes every
+class header, a mutant whose fault changes a generated header recompiles every
+file with or without the precompiled header. ccache runs in depend mode
+(``CCACHE_DEPEND``), in which it takes the include files of a compile from
+the compiler's dependency output and never runs the preprocessor.
+
 Every build log (``build/sim/*/build.log``) ends with the processor time of
 the build, Verilator and compiler included, as ``times`` prints it, and every
 test log ends with Verilator's ``cpu`` line for the run.
@@ -1230,6 +1242,94 @@ ends at cycle 32,727 on build C (``make build/test/perf_issue_full-c.result``),
 and at the issue rate of the ``two_banks`` sweep point, the lowest that any
 target measures, it would take about 50,000 cycles.
 
+Build and proof time
+~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section were measured on the RTL of commit b21c14f, on
+an 8-core machine that other jobs loaded about three times over, with
+``/usr/bin/time`` (user and system time of the command and its children).
+Load raises processor time, so the figures are higher than on a quiet
+machine, where build R took 282 s before the change. Before and after runs
+were made side by side, so they share the load.
+
+The table gives the processor time of each build of the test stage, made by
+``make build/sim/DIR/built SIM_JOBS=2`` with the compiler cache off
+(``CCACHE_DISABLE=1``). Before is ``scripts/sim_build.sh`` of commit b21c14f,
+which built both precompiled headers but had no file read them, and after is
+the script with the precompiled headers read.
+
+.. csv-table::
+   :header-rows: 1
+
+   Build (``build/sim/DIR``), Before, After
+   ``top-r``, 294 s, 171 s
+   ``top-c``, 323 s, 199 s
+   ``top-c-c4``, 245 s, 157 s
+   ``top-c-g1``, 249 s, 162 s
+   ``top-two``, 420 s, 336 s
+   ``unit-scoreboard``, 72 s, 54 s
+   ``unit-reconv``, 114 s, 98 s
+   ``unit-operand``, 108 s, 83 s
+   ``unit-operand_c``, 129 s, 85 s
+   all nine, "1,954 s", "1,345 s"
+
+In build R the 46 constructor files went from 134 s to 44 s and the 18 class
+files from 48 s to 23 s, while the design's evaluation files, the initial
+block at -O0 (31 s) and the Verilator runtime (19 s) changed little. The unit
+testbenches have fewer small files, so they gain less. With an empty compiler
+cache, as in CI, build R took 349 s before, 205 s with the precompiled headers
+and 183 s with ccache in depend mode as well.
+
+After such a build had filled the cache, ``scripts/mutants_run.sh M007 M008
+M013 M034`` with ``MUTANT_JOBS=1`` built the four mutants in the times below
+(the build column of ``build/mutants/seconds.tsv``). All four were killed in
+each run. Depend mode served the same 227 of 385 compiles from the cache as
+the default mode.
+
+.. csv-table::
+   :header-rows: 1
+
+   Row, Fault in, Before, Precompiled headers, And depend mode
+   M007, ``gzws_fifo``, 325 s, 182 s, 165 s
+   M008, ``gzws_former``, 28 s, 21 s, 22 s
+   M013, ``gzws_launch``, 35 s, 27 s, 30 s
+   M034, ``gzws_writeback``, 49 s, 41 s, 43 s
+
+``make test`` on the nine binaries built with the precompiled headers ended
+with 144 passed, 0 failed and the 4 known failures.
+
+Each task below was run alone with ``sby -f FILE.sby TASK`` and the engine
+shown. Every cover run that passed reached each cover at the same step as
+the engine in use. ``btor btormc`` reports no cover by name or step, so it
+cannot show the steps that `Formal proofs`_ lists.
+
+.. csv-table:: Processor time of cover and proof tasks
+   :header-rows: 1
+
+   File and task, Engine now, Other engines
+   ``gzws_scheduler`` ``cover``, "``smtbmc boolector``, 94 s and 89 s", "``smtbmc yices`` (before), 100 s and 107 s; ``smtbmc bitwuzla``, 129 s; ``btor btormc``, 99 s"
+   ``gzws_scheduler_wait`` ``cover_g1``, "``smtbmc boolector``, 108 s and 135 s", "``smtbmc yices`` (before), 140 s and 154 s"
+   ``gzws_scheduler_wait`` ``cover_g4``, "``smtbmc boolector``, 78 s and 67 s", "``smtbmc yices`` (before), 85 s and 74 s"
+   ``gzws_reconv`` ``cover``, "``smtbmc yices``, 92 s", "``btor btormc``, 74 s; ``smtbmc boolector``, 236 s; ``smtbmc bitwuzla`` reached the last cover after 8.5 minutes of wall time and was stopped at 15 minutes while writing its trace"
+   ``gzws_hazard`` ``r_cover``, "``smtbmc bitwuzla``, 67 s", "``smtbmc yices``, 162 s; ``smtbmc boolector``, 162 s; ``btor btormc``, 138 s"
+   ``gzws_hazard`` ``r_prove``, "``smtbmc bitwuzla``, 54 s", "``abc pdr`` was stopped undecided after 210 s of wall time, against 56 s for ``smtbmc bitwuzla``"
+
+Where a task has two figures, the second pair of runs was made side by side.
+The three scheduler cover tasks therefore use ``boolector``, and the other
+tasks keep their engines.
+
+The elab stage took 84 s (``make elab-r``), 63 s (``make elab-c``) and
+143 s (``make elab-two``). Yosys gives 67 % to 77 % of each run to ``check``,
+which runs on the design as ``read_slang`` flattens it and finds loops that
+cross module ports only there, so the passes were left as they are.
+
+The test builds ``c4`` and ``g1`` differ from build C in one size
+each, but every generated file includes the header of every class, so no
+object of one can be taken for another, and this was not tried. Verilator
+itself takes about 6 s of a top-level build, so its thread settings were
+not measured. ``--nounroll`` for the ``yices`` tasks was tried before and
+did not lower the processor time of the formal stage.
+
 Formal proofs
 -------------
 
@@ -1251,7 +1351,10 @@ that the cases the proof is about are shown to occur. The one lemma checked by
 ``abc bmc3``, the scheduler's pick round, is checked from every state that
 meets the proved invariants, which makes it unbounded too (below). The hazard
 tasks use the ``bitwuzla`` solver, because ``yices`` does not decide their
-induction step within five minutes.
+induction step within five minutes. The cover tasks of the two scheduler
+files, apart from ``cover_free``, use ``boolector``, which reaches the same
+covers at the same steps in less processor time than ``yices``
+(`Build and proof time`_).
 
 .. list-table::
    :header-rows: 1
@@ -1613,7 +1716,13 @@ clean ``.ci/run`` (commit 37f61a0), beside the test stage, the files took 52 s
 (``gzws_former``), 279 s (``gzws_hazard``), 121 s (``gzws_operand``), 110 s
 (``gzws_reconv``), 140 s (``gzws_scheduler``) and 323 s
 (``gzws_scheduler_wait``) of processor time, 1025 s in all. The cover tasks
-take most of it.
+take most of it. These figures were taken before the scheduler cover tasks
+moved to ``boolector``. On commit 61d5d80, which has them, ``make formal``
+passed every file in 671 s of processor time: 35 s (``gzws_former``), 199 s
+(``gzws_hazard``), 72 s (``gzws_operand``), 67 s (``gzws_reconv``), 101 s
+(``gzws_scheduler``) and 197 s (``gzws_scheduler_wait``). It ran alone on a
+loaded machine and not beside the test stage, so it is not a measure of the
+engine change.
 
 Mutants
 -------
