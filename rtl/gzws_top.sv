@@ -15,6 +15,7 @@ module gzws_top
     localparam int BANK_ADDR_W = $clog2(
         NUM_WARPS * (WARP_WIDTH / NUM_LANES) * NUM_REGS / NUM_BANKS
     ),
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
     `include "gzws_types.svh"
 ) (
     input logic clk,

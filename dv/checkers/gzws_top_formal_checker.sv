@@ -6,10 +6,12 @@ module gzws_top_formal_checker
     parameter int NUM_WARPS,
     parameter int WARP_WIDTH,
     parameter int NUM_LANES,
+    parameter int NUM_COLLECTORS,
     parameter int NUM_REGS,
     parameter variant_e VARIANT,
     parameter bit CHECK_THREADS = 1'b1,
     parameter bit CHECK_HAZARDS = 1'b1,
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
     `include "gzws_types.svh"
 ) (
     input logic clk,
@@ -433,11 +435,12 @@ endmodule
 // the formal harnesses instantiate the checker on the units they hold
 `ifndef FORMAL
 bind gzws_top gzws_top_formal_checker #(
-    .NUM_WARPS (NUM_WARPS),
-    .WARP_WIDTH(WARP_WIDTH),
-    .NUM_LANES (NUM_LANES),
-    .NUM_REGS  (NUM_REGS),
-    .VARIANT   (VARIANT)
+    .NUM_WARPS     (NUM_WARPS),
+    .WARP_WIDTH    (WARP_WIDTH),
+    .NUM_LANES     (NUM_LANES),
+    .NUM_COLLECTORS(NUM_COLLECTORS),
+    .NUM_REGS      (NUM_REGS),
+    .VARIANT       (VARIANT)
 ) u_top_formal_checker (
     .*,
     .watch_request(1'b1)

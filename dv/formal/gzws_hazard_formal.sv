@@ -301,13 +301,14 @@ module gzws_hazard_formal
   );
 
   gzws_top_formal_checker #(
-      .NUM_WARPS    (NUM_WARPS),
-      .WARP_WIDTH   (WARP_WIDTH),
-      .NUM_LANES    (NUM_LANES),
-      .NUM_REGS     (NUM_REGS),
-      .VARIANT      (VARIANT),
-      .CHECK_THREADS(1'b0),
-      .CHECK_HAZARDS(1'b1)
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT),
+      .CHECK_THREADS (1'b0),
+      .CHECK_HAZARDS (1'b1)
   ) u_props (
       .clk                               (clk),
       .rst_n                             (rst_n),
