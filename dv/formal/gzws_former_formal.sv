@@ -1,6 +1,14 @@
 module gzws_former_formal
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        issue_valid,

@@ -15,8 +15,8 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_top_formal_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
-c: read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_top_formal_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
+r: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_R -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_top_formal_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
+c: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_C -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scoreboard.sv gzws_former.sv gzws_top_formal_checker.sv gzws_hazard_formal.sv --top gzws_hazard_formal
 prep -top gzws_hazard_formal
 flatten
 memory_map

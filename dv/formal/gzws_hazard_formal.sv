@@ -1,6 +1,18 @@
 module gzws_hazard_formal
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter int GROUP_SIZE = NUM_WARPS,
+    parameter variant_e VARIANT,
+    parameter int GROUP_WAIT_LIMIT = BUILD_R.group_wait_limit,
+    parameter int CREDIT_WAIT_LIMIT = BUILD_R.credit_wait_limit,
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
+    `include "gzws_types.svh"
+) (
     input logic                                           clk,
     input logic                                           rst_n,
     input logic     [     NUM_WARPS-1:0]                  fetch_valid,

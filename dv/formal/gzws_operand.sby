@@ -21,14 +21,14 @@ data: smtbmc yices
 cover: smtbmc yices
 
 [script]
-place_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-data_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=2 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-progress_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -G CHECKS=4 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-cover_r: read_slang -D FORMAL -D GZWS_VARIANT=0 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-place_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-data_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -G CHECKS=2 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-progress_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -G CHECKS=4 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
-cover_c: read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+place_r: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_R -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+data_r: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_R -G CHECKS=2 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+progress_r: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_R -G CHECKS=4 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+cover_r: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_R -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+place_c: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_C -G CHECKS=1 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+data_c: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_C -G CHECKS=2 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+progress_c: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_C -G CHECKS=4 -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
+cover_c: read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_C -f sizes.f gzws_pkg.sv gzws_ram_1rw_free.sv gzws_collector.sv gzws_bank_arbiter.sv gzws_regfile.sv gzws_operand.sv gzws_operand_rows_checker.sv gzws_operand_formal.sv --top gzws_operand_formal
 prep -top gzws_operand_formal
 flatten
 setundef -undriven -anyseq

@@ -1,8 +1,21 @@
 module gzws_operand_formal
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_BANKS,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
     // properties asserted: 1 placement, once, fields and allocation, 2 data, 4 progress
-    parameter int CHECKS = 7
+    parameter int CHECKS = 7,
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(
+        NUM_WARPS * (WARP_WIDTH / NUM_LANES) * NUM_REGS / NUM_BANKS
+    ),
+    `include "gzws_types.svh"
 ) (
     input logic                                                          clk,
     input logic                                                          alloc_valid,

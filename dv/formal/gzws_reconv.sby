@@ -12,7 +12,7 @@ cover: depth 22
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D GZWS_VARIANT=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_rr_pick.sv gzws_ram_1rw_tracked.sv gzws_subwarp_count.sv gzws_reconv_stack.sv gzws_reconv_barrier.sv gzws_reconv_merge.sv gzws_reconv_report.sv gzws_reconv.sv gzws_reconv_mask_checker.sv gzws_reconv_formal.sv --top gzws_reconv_formal
+read_slang -D FORMAL -G VARIANT=gzws_pkg::VARIANT_C -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_rr_pick.sv gzws_ram_1rw_tracked.sv gzws_subwarp_count.sv gzws_reconv_stack.sv gzws_reconv_barrier.sv gzws_reconv_merge.sv gzws_reconv_report.sv gzws_reconv.sv gzws_reconv_mask_checker.sv gzws_reconv_formal.sv --top gzws_reconv_formal
 prep -top gzws_reconv_formal
 flatten
 memory_map

@@ -1,8 +1,17 @@
 module gzws_reconv_formal
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int STACK_DEPTH,
+    parameter variant_e VARIANT,
     // slots that may be launched, counted from the watched warp
-    parameter int LAUNCHED = 2
+    parameter int LAUNCHED = 2,
+    localparam int DEPTH_W = $clog2(STACK_DEPTH + 1),
+    localparam int STACK_RAM_ADDR_W = $clog2(NUM_WARPS * STACK_DEPTH),
+    `include "gzws_types.svh"
 ) (
     input logic                           clk,
     input logic           [NUM_WARPS-1:0] ibuf_head_valid,

@@ -14,8 +14,8 @@ invariants: smtbmc yices
 cover: smtbmc yices
 
 [script]
-invariants: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-cover: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+invariants: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+cover: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
 prep -top gzws_scheduler_formal
 flatten
 invariants: chformal -remove c:m_* c:*.m_* c:s_* c:*.s_* c:a_*

@@ -1,8 +1,17 @@
 module gzws_scheduler_formal
   import gzws_pkg::*;
 #(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_REGS,
+    parameter int GROUP_SIZE = NUM_WARPS,
+    parameter int GROUP_WAIT_LIMIT = BUILD_R.group_wait_limit,
+    parameter int CREDIT_WAIT_LIMIT = BUILD_R.credit_wait_limit,
     // 1 starts from any state that meets the invariants, with no reset
-    parameter bit FREE_START = 1'b0
+    parameter bit FREE_START = 1'b0,
+    localparam int GROUPS = (NUM_WARPS + GROUP_SIZE - 1) / GROUP_SIZE,
+    `include "gzws_types.svh"
 ) (
     input logic                        clk,
     input logic   [     NUM_WARPS-1:0] head_valid,

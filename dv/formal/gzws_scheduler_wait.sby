@@ -50,17 +50,17 @@ cover_g4: smtbmc yices
 cover_free: smtbmc yices
 
 [script]
-round: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-bound: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-invariants_g1: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-round_g1: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=1 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-bound_g1: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-cover_g1: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-invariants_g4: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=4 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-round_g4: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=4 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-bound_g4: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=4 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-cover_g4: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=4 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
-cover_free: read_slang -D FORMAL -D GZWS_GROUP_WAIT_LIMIT=4 -D GZWS_CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -D GZWS_GROUP_SIZE=2 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+round: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=2 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+bound: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=2 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+invariants_g1: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+round_g1: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=1 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+bound_g1: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+cover_g1: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+invariants_g4: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=4 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+round_g4: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=4 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+bound_g4: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=4 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+cover_g4: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=4 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
+cover_free: read_slang -D FORMAL -G GROUP_WAIT_LIMIT=4 -G CREDIT_WAIT_LIMIT=2 -D GZWS_RETURN_BOUND=2 -D GZWS_POP_BOUND=2 -G GROUP_SIZE=2 -G FREE_START=1 -f sizes.f gzws_pkg.sv gzws_rr_arbiter.sv gzws_scheduler.sv gzws_scheduler_bound_checker.sv gzws_scheduler_formal.sv --top gzws_scheduler_formal
 prep -top gzws_scheduler_formal
 flatten
 round: chformal -assert2assume c:l_* c:*.l_*

@@ -1,7 +1,7 @@
-+define+GZWS_NUM_WARPS=4
-+define+GZWS_WARP_WIDTH=8
-+define+GZWS_NUM_LANES=4
-+define+GZWS_NUM_BANKS=2
-+define+GZWS_NUM_COLLECTORS=2
-+define+GZWS_NUM_REGS=16
-+define+GZWS_STACK_DEPTH=8
+-GNUM_WARPS=4
+-GWARP_WIDTH=8
+-GNUM_LANES=4
+-GNUM_BANKS=2
+-GNUM_COLLECTORS=2
+-GNUM_REGS=16
+-GSTACK_DEPTH=8

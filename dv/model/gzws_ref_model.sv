@@ -40,21 +40,9 @@ package gzws_ref_model;
     variant_e variant;
   } config_t;
 
-  localparam config_t PACKAGE_CONFIG = '{
-      num_warps: gzws_pkg::NUM_WARPS,
-      warp_width: gzws_pkg::WARP_WIDTH,
-      num_lanes: gzws_pkg::NUM_LANES,
-      num_banks: gzws_pkg::NUM_BANKS,
-      num_collectors: gzws_pkg::NUM_COLLECTORS,
-      num_regs: gzws_pkg::NUM_REGS,
-      stack_depth: gzws_pkg::STACK_DEPTH,
-      group_size: gzws_pkg::GROUP_SIZE,
-      variant: gzws_pkg::VARIANT
-  };
-
   // records of one configuration, laid out as at the ports of gzws_top
   class gzws_ref_types #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int ROWS = CONFIG.warp_width / CONFIG.num_lanes;
     localparam int WARP_W = $clog2(CONFIG.num_warps);
@@ -278,7 +266,7 @@ package gzws_ref_model;
   endfunction
 
   class gzws_ref_launch #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     pc_t   pc;
     int    thread_count;
@@ -289,7 +277,7 @@ package gzws_ref_model;
   endclass
 
   class gzws_ref_subwarp #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     typedef gzws_ref_types#(CONFIG)::lanes_t lanes_t;
     typedef gzws_ref_types#(CONFIG)::lane_rows_t lane_rows_t;
@@ -302,7 +290,7 @@ package gzws_ref_model;
   endclass
 
   class gzws_ref_instance #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     typedef gzws_ref_types#(CONFIG)::instr_t instr_t;
     typedef gzws_ref_types#(CONFIG)::mask_t mask_t;
@@ -316,7 +304,7 @@ package gzws_ref_model;
   endclass
 
   class gzws_ref_warp #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     typedef gzws_ref_types#(CONFIG)::mask_t mask_t;
     typedef gzws_ref_types#(CONFIG)::stack_entry_t stack_entry_t;
@@ -340,7 +328,7 @@ package gzws_ref_model;
   endclass
 
   class gzws_ref_model #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int WARP_WIDTH = CONFIG.warp_width;
     localparam int NUM_LANES = CONFIG.num_lanes;

@@ -142,7 +142,7 @@ package gzws_tb_pkg;
   localparam int INCLUDE_DEPTH_MAX = 8;
 
   class gzws_tb_kernel #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int WARP_WIDTH = CONFIG.warp_width;
@@ -686,7 +686,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_fetch #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     typedef gzws_ref_types#(CONFIG)::warp_t warp_t;
@@ -818,7 +818,7 @@ package gzws_tb_pkg;
   // Records that the module reads are kept out of classes that hold handles, because the
   // generated C++ declares such records in the module's header, ahead of the handles' classes.
   class gzws_tb_records #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     typedef gzws_ref_types#(CONFIG)::writeback_t writeback_t;
     typedef gzws_ref_types#(CONFIG)::launch_beat_t launch_beat_t;
@@ -838,7 +838,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_unit #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int NUM_LANES = CONFIG.num_lanes;
@@ -986,7 +986,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_launch #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int NUM_LANES = CONFIG.num_lanes;
@@ -1130,7 +1130,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_checker #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int NUM_LANES = CONFIG.num_lanes;

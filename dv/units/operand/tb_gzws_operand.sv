@@ -1,5 +1,20 @@
-module tb_gzws_operand;
+module tb_gzws_operand
   import gzws_pkg::*;
+#(
+    parameter int NUM_WARPS = BUILD_R.num_warps,
+    parameter int WARP_WIDTH = BUILD_R.warp_width,
+    parameter int NUM_LANES = BUILD_R.num_lanes,
+    parameter int NUM_BANKS = BUILD_R.num_banks,
+    parameter int NUM_COLLECTORS = BUILD_R.num_collectors,
+    parameter int NUM_REGS = BUILD_R.num_regs,
+    parameter variant_e VARIANT = BUILD_R.variant,
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
+    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    localparam int BANK_ADDR_W = $clog2(
+        NUM_WARPS * (WARP_WIDTH / NUM_LANES) * NUM_REGS / NUM_BANKS
+    ),
+    `include "gzws_types.svh"
+);
 
   localparam int CLOCK_PERIOD = 10;
   localparam int MESSAGE_LIMIT = 20;

@@ -1,6 +1,33 @@
 package gzws_reconv_tb_pkg;
   import gzws_pkg::*;
 
+  // the unit testbench runs at the sizes of build R
+  localparam int NUM_WARPS = BUILD_R.num_warps;
+  localparam int WARP_WIDTH = BUILD_R.warp_width;
+  localparam int NUM_LANES = BUILD_R.num_lanes;
+  localparam int NUM_REGS = BUILD_R.num_regs;
+  localparam int STACK_DEPTH = BUILD_R.stack_depth;
+  localparam variant_e VARIANT = BUILD_R.variant;
+  localparam int ROWS = WARP_WIDTH / NUM_LANES;
+
+  typedef logic [WARP_WIDTH-1:0] mask_t;
+  typedef logic [$clog2(NUM_REGS)-1:0] reg_t;
+
+  // laid out as instr_t of gzws_types.svh
+  typedef struct packed {
+    pc_t                    pc;
+    unit_e                  unit;
+    logic [OPCODE_W-1:0]    opcode;
+    logic [NUM_SOURCES-1:0] src_valid;
+    reg_t [NUM_SOURCES-1:0] src_reg;
+    logic                   dst_valid;
+    reg_t                   dst_reg;
+    data_t                  imm;
+    logic                   branch;
+    pc_t                    target;
+    pc_t                    rpc;
+  } instr_t;
+
   // branch conditions, carried in the opcode and immediate of an ALU branch
   typedef enum logic [OPCODE_W-1:0] {
     COND_NEVER       = 8'd0,

@@ -1,7 +1,10 @@
-module tb_gzws_reconv;
+module tb_gzws_reconv
   import gzws_pkg::*;
   import gzws_reconv_tb_pkg::*;
   import gzws_reconv_programs_pkg::*;
+#(
+    `include "gzws_types.svh"
+);
 
   // The unit's branch state, encoded as in its checkers. Verilator cannot name an enumeration
   // item through an instance of a parameterized module.

@@ -1,5 +1,14 @@
-module tb_gzws_scoreboard;
+module tb_gzws_scoreboard
   import gzws_pkg::*;
+#(
+    parameter int NUM_WARPS = BUILD_R.num_warps,
+    parameter int WARP_WIDTH = BUILD_R.warp_width,
+    parameter int NUM_LANES = BUILD_R.num_lanes,
+    parameter int NUM_COLLECTORS = BUILD_R.num_collectors,
+    parameter int NUM_REGS = BUILD_R.num_regs,
+    localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
+    `include "gzws_types.svh"
+);
 
   // helpers take int arguments and use their low bits, and the bound checker samples rst_n
   /* verilator lint_off UNUSEDSIGNAL */
