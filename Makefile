@@ -1,6 +1,7 @@
 BUILD ?= r
 BUILDS := r c
-FILE_LIST = rtl/gzws_$(1).f
+FILE_LIST := rtl/gzws.f
+include rtl/gzws_params.mk
 JOBS ?= $(shell nproc)
 SIM_JOBS ?= $(JOBS)
 TEST_TIMEOUT ?= 1800
@@ -10,7 +11,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 WAIVERS := rtl/gzws_lint.vlt
-RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt)
+RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.mk rtl/*.vlt)
 # only the compiled testbench sources; kernels, lists and exclusions are read at run time
 DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
 
@@ -29,7 +30,7 @@ TOP_ENTRIES := $(shell $(call list_entries,dv/tests/tests.list,)) \
 entry_field = $(word $(2),$(subst :, ,$(1)))
 TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),$(call entry_field,$(entry),1))
 
-# A build named in dv/tests/builds.list is a shipped build with some defines replaced, and
+# A build named in dv/tests/builds.list is a shipped build with some parameters replaced, and
 # its binary is build/sim/top-BASE-NAME. The coverage merge takes the shipped builds only.
 BUILD_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ { line = $$1; \
 	for (field = 2; field <= NF; field++) line = line ":" $$field; print line }' \
@@ -37,7 +38,8 @@ BUILD_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ { line = $$1; \
 NAMED_BUILDS := $(foreach line,$(BUILD_LINES),$(call entry_field,$(line),1))
 build_line = $(filter $(1):%,$(BUILD_LINES))
 build_base = $(call entry_field,$(call build_line,$(1)),2)
-build_defines = $(wordlist 3,$(words $(subst :, ,$(call build_line,$(1)))),$(subst :, ,$(call build_line,$(1))))
+build_params = $(call gzws_merge_params,$(GZWS_PARAMS_$(call build_base,$(1))),\
+	$(wordlist 3,$(words $(subst :, ,$(call build_line,$(1)))),$(subst :, ,$(call build_line,$(1)))))
 sim_dir = build/sim/top-$(if $(filter $(1),$(NAMED_BUILDS)),$(call build_base,$(1))-$(1),$(1))
 SHIPPED_TOP_TESTS := $(foreach entry,$(TOP_ENTRIES),\
 	$(if $(filter r c,$(call entry_field,$(entry),4)),$(call entry_field,$(entry),1)))
@@ -56,13 +58,12 @@ RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 all: lint test elab
 
 lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "verilator lint, build $$build"; \
-	  $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(call FILE_LIST,$$build) \
-	    --top-module gzws_top; \
-	  echo "slang, build $$build"; \
-	  $(SLANG) -q -f $(call FILE_LIST,$$build) --top gzws_top -Werror; \
-	done
+	@set -e; $(foreach build,$(BUILDS), \
+	  echo "verilator lint, build $(build)"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(FILE_LIST) --top-module gzws_top \
+	    $(call gzws_verilator_params,$(GZWS_PARAMS_$(build))); \
+	  echo "slang, build $(build)"; \
+	  $(SLANG) -q -f $(FILE_LIST) --top gzws_top -Werror $(call gzws_slang_params,$(GZWS_PARAMS_$(build)));)
 	@echo "verilator lint, synthesis RAM wrapper"
 	@set -e; for shape in 1024:32 256:128; do \
 	  $(VERILATOR) --lint-only --quiet -Wall syn/fakeram7_256x32.sv syn/gzws_ram_1rw.sv \
@@ -77,7 +78,8 @@ lint:
 # Build two is one netlist with a build R and a build C instance of gzws_top.
 ELAB_BUILDS := $(BUILDS) two
 elab_top = $(if $(filter two,$(1)),gzws_two_builds,gzws_top)
-elab_sources = $(if $(filter two,$(1)),-f $(call FILE_LIST,r) dv/elab/gzws_two_builds.sv,-f $(call FILE_LIST,$(1)))
+elab_sources = -f $(FILE_LIST) $(if $(filter two,$(1)),dv/elab/gzws_two_builds.sv,\
+	$(call gzws_slang_params,$(GZWS_PARAMS_$(1))))
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
@@ -104,19 +106,19 @@ $(foreach unit,$(UNIT_NAMES),$(eval \
 
 $(foreach unit,$(UNIT_NAMES_C),$(eval \
   build/sim/unit-$(unit)_c/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
-	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) c))
+	@SIM_PARAMS="$(GZWS_PARAMS_c)" SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh unit $(unit) c))
 
 build/sim/top-%/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
-	@SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
+	@SIM_PARAMS="$(GZWS_PARAMS_$*)" SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $*
 
-# the two-build testbench, compiled with build R's file list
+# the two-build testbench, which sets the parameters of both instances itself
 build/sim/top-two/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh
 	@SIM_TOP=tb_gzws_two_builds SIM_NAME=two SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
 	  scripts/sim_build.sh top r
 
 $(foreach build,$(NAMED_BUILDS),$(eval \
   $(call sim_dir,$(build))/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh dv/tests/builds.list ; \
-	@SIM_DEFINES="$(call build_defines,$(build))" SIM_NAME=$(build) SIM_COVERAGE=0 \
+	@SIM_PARAMS="$(call build_params,$(build))" SIM_NAME=$(build) SIM_COVERAGE=0 \
 	  SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top $(call build_base,$(build))))
 
 # A result is only remade when its binary changes, so coverage reuses the runs of test.
@@ -199,7 +201,7 @@ GROUP_KERNELS := perf_issue_full perf_issue_row perf_issue_scattered perf_group_
 perf-groups:
 	@set -e; for size in $(GROUP_SIZES); do \
 	  echo "build C, fetch groups of $$size"; \
-	  SIM_DEFINES=+define+GZWS_GROUP_SIZE=$$size SIM_NAME=g$$size SIM_COVERAGE=0 \
+	  SIM_PARAMS="$(call gzws_merge_params,$(GZWS_PARAMS_c),GROUP_SIZE=$$size)" SIM_NAME=g$$size SIM_COVERAGE=0 \
 	    SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top c; \
 	done
 	@status=0; for size in $(GROUP_SIZES); do \
@@ -268,7 +270,7 @@ synth:
 	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
 	done; exit $$status
 
-# Layout of the whole top at the reduced sizes of syn/gzws_layout.f, in its own work area.
+# Layout of the whole top at the reduced sizes of GZWS_PARAMS_layout, in its own work area.
 # PNR_UNITS can name units to lay out alone at those sizes instead, or be set to units for
 # every unit of the top, smallest first. Every unit is checked even when another fails.
 PNR_UNITS ?= gzws_top
@@ -305,15 +307,15 @@ GATE_NETLIST = $(GATE_RESULTS)/$(if $(filter synth,$(GATE_STAGE)),1_2_yosys.v,6_
 GATE_KERNEL ?= random_sixteen
 GATE_SEED ?= 1
 
-# The flow follows the source files but not the defines, so a change of the sizes or of a
-# file list synthesizes the netlist afresh.
-$(GATE_RESULTS)/1_2_yosys.v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) syn/gzws_layout.f syn/config.mk syn/gzws_ram_1rw.sv
+# The flow follows the source files but not the parameters, so a change of the sizes or of
+# the file list synthesizes the netlist afresh.
+$(GATE_RESULTS)/1_2_yosys.v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.mk) syn/config.mk syn/gzws_ram_1rw.sv
 	@$(PNR_MAKE) clean_synth
 	@$(PNR_MAKE) synth
 
 gate: $(if $(filter synth,$(GATE_STAGE)),$(GATE_NETLIST))
 	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
-	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
+	  $(call gzws_verilator_params,$(call gzws_merge_params,$(GZWS_PARAMS_$(BUILD)),$(GZWS_PARAMS_layout)))
 
 # mutants, each applied to its own copy of the tree and run in parallel
 mutants:

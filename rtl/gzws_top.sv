@@ -1,17 +1,17 @@
 module gzws_top
   import gzws_pkg::*;
 #(
-    parameter int NUM_WARPS = gzws_pkg::NUM_WARPS,
-    parameter int WARP_WIDTH = gzws_pkg::WARP_WIDTH,
-    parameter int NUM_LANES = gzws_pkg::NUM_LANES,
-    parameter int NUM_BANKS = gzws_pkg::NUM_BANKS,
-    parameter int NUM_COLLECTORS = gzws_pkg::NUM_COLLECTORS,
-    parameter int NUM_REGS = gzws_pkg::NUM_REGS,
-    parameter int STACK_DEPTH = gzws_pkg::STACK_DEPTH,
-    parameter int GROUP_SIZE = gzws_pkg::GROUP_SIZE,
-    parameter variant_e VARIANT = gzws_pkg::VARIANT,
-    parameter int GROUP_WAIT_LIMIT = gzws_pkg::GROUP_WAIT_LIMIT,
-    parameter int CREDIT_WAIT_LIMIT = gzws_pkg::CREDIT_WAIT_LIMIT,
+    parameter int NUM_WARPS = BUILD_R.num_warps,
+    parameter int WARP_WIDTH = BUILD_R.warp_width,
+    parameter int NUM_LANES = BUILD_R.num_lanes,
+    parameter int NUM_BANKS = BUILD_R.num_banks,
+    parameter int NUM_COLLECTORS = BUILD_R.num_collectors,
+    parameter int NUM_REGS = BUILD_R.num_regs,
+    parameter int STACK_DEPTH = BUILD_R.stack_depth,
+    parameter int GROUP_SIZE = NUM_WARPS,
+    parameter variant_e VARIANT = BUILD_R.variant,
+    parameter int GROUP_WAIT_LIMIT = BUILD_R.group_wait_limit,
+    parameter int CREDIT_WAIT_LIMIT = BUILD_R.credit_wait_limit,
     localparam int BANK_ADDR_W = $clog2(
         NUM_WARPS * (WARP_WIDTH / NUM_LANES) * NUM_REGS / NUM_BANKS
     ),

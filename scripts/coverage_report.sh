@@ -146,7 +146,7 @@ while read -r source; do
   uncovered=$(awk 'FNR > 1 && /^[%~]/ && ++count <= 8 { print FNR - 1 }' "$report/annotated/$name.sv" | paste -sd ' ' -) ||
     fail "no annotated $name.sv in $report/annotated"
   printf '%-26s %s %s  %s\n' "$name.sv" "$(column "$name" line)" "$(column "$name" branch)" "$uncovered"
-done < <(grep -h '^rtl/.*\.sv$' rtl/gzws_r.f rtl/gzws_c.f | sort -u)
+done < <(grep '^rtl/.*\.sv$' rtl/gzws.f | sort -u)
 printf '%-26s %s %s\n' total "$(column all line)" "$(column all branch)"
 
 echo

@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # usage: sim_build.sh unit NAME BUILD | top BUILD
+# SIM_PARAMS holds the parameters (NAME=VALUE ...) that the build gives the testbench top in
+# place of its defaults, which are build R's
 set -uo pipefail
 
 kind=$1
 name=$2
 build=${3:-$2}
-file_list=rtl/gzws_$build.f
+file_list=rtl/gzws.f
 if [ "$kind" = unit ]; then
   out=build/sim/unit-$name
   [ "$build" = r ] || out=${out}_$build
@@ -13,29 +15,28 @@ if [ "$kind" = unit ]; then
   tb_files=(dv/units/"$name"/*.sv)
   design=(rtl/gzws_pkg.sv -y rtl --libext .sv)
 else
-  # SIM_TOP names another testbench of dv/tb, built in build/sim/top-SIM_NAME
+  # SIM_TOP names another testbench of dv/tb, built in build/sim/top-SIM_NAME, and SIM_NAME
+  # alone a test build of tb_gzws_top, built in build/sim/top-BUILD-SIM_NAME
   top=${SIM_TOP:-tb_gzws_top}
   out=build/sim/top-$build
-  [ "$top" = tb_gzws_top ] || out=build/sim/top-${SIM_NAME:-$top}
+  if [ "$top" != tb_gzws_top ]; then
+    out=build/sim/top-${SIM_NAME:-$top}
+  elif [ -n "${SIM_NAME:-}" ]; then
+    out=$out-$SIM_NAME
+  fi
   tb_files=(dv/model/*.sv dv/tb/*.sv)
   design=()
 fi
 
-# SIM_DEFINES (+define+NAME=VALUE ...) replaces those macros of the file list in a
-# top-level build of its own, build/sim/top-BUILD-SIM_NAME
-if [ "$kind" = top ] && [ -n "${SIM_DEFINES:-}" ]; then
-  out=$out-${SIM_NAME:-custom}
-  mkdir -p "$out"
-  read -ra extra_defines <<< "$SIM_DEFINES"
-  cp "$file_list" "$out/files.f"
-  for define in "${extra_defines[@]}"; do
-    macro=${define#+define+}
-    macro=${macro%%=*}
-    sed -i "/^+define+$macro=/d" "$out/files.f"
-    echo "$define" >> "$out/files.f"
-  done
-  file_list=$out/files.f
-fi
+# Verilator takes VARIANT as a number, slang only as an item of variant_e
+read -ra params <<< "${SIM_PARAMS:-}"
+verilator_params=()
+slang_params=()
+for param in "${params[@]}"; do
+  verilator_params+=("-G$param")
+  param=${param/#VARIANT=0/VARIANT=gzws_pkg::VARIANT_R}
+  slang_params+=("-G${param/#VARIANT=1/VARIANT=gzws_pkg::VARIANT_C}")
+done
 mkdir -p "$out"
 log=$out/build.log
 
@@ -49,10 +50,10 @@ fail() {
 tb_path=dv/units/$name/$top.sv
 [ "$kind" = top ] && tb_path=dv/tb/$top.sv
 [ -f "$tb_path" ] || fail "missing testbench $tb_path"
-mapfile -t defines < <(grep '^+define+' "$file_list")
+echo "${params[*]}" > "$out/params"
 
 # slang sorts the sources so that every package comes before its users
-slang -q "${defines[@]}" "${design[@]}" "${tb_files[@]}" --top "$top" \
+slang -q "${slang_params[@]}" "${design[@]}" "${tb_files[@]}" --top "$top" \
   --Mall "$out/sources.txt" --depfile-sort --depfile-trim > "$out/order.log" 2>&1
 mapfile -t sources < <(grep -v '^rtl/' "$out/sources.txt" 2> /dev/null)
 [ "${#sources[@]}" -gt 0 ] || sources=("${tb_files[@]}")
@@ -94,7 +95,7 @@ jobs=${SIM_JOBS:-$(nproc)}
 if ! verilator --cc --exe --main --timing --assert -Wall -Wno-fatal -Werror-USERFATAL rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --unroll-count 1 --output-groups 0 \
   --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
-  "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
+  "${verilator_params[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo failed > "$out/built"
   exit 0
 fi

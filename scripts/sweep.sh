@@ -11,17 +11,16 @@ start=$(date +%s)
 
 [ -f "$list" ] || { echo "missing $list"; exit 1; }
 
-# The sizes of a point, in the order of the list's header, and its variant reach the
-# build as defines that replace those of the variant's file list.
-point_defines() {
+# the sizes of a point, in the order of the list's header, and its variant as parameters
+point_params() {
   local variant=$1
   local sizes=("${@:2}")
-  local macros=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
+  local names=(NUM_WARPS WARP_WIDTH NUM_LANES NUM_BANKS NUM_COLLECTORS NUM_REGS STACK_DEPTH GROUP_SIZE)
   local index
-  for index in "${!macros[@]}"; do
-    printf ' +define+GZWS_%s=%s' "${macros[$index]}" "${sizes[$index]}"
+  for index in "${!names[@]}"; do
+    printf '%s=%s ' "${names[$index]}" "${sizes[$index]}"
   done
-  printf ' +define+GZWS_VARIANT=%s' "$([ "$variant" = c ] && echo 1 || echo 0)"
+  printf 'VARIANT=%s' "$([ "$variant" = c ] && echo 1 || echo 0)"
 }
 
 # test sets first, then points
@@ -58,7 +57,7 @@ for point in "${points[@]}"; do
   done
   for variant in $(echo "${fields[1]}" | grep -o .); do
     [[ $variant == [rc] ]] || { echo "sweep point $name: variant $variant is not r or c"; exit 1; }
-    defines=$(point_defines "$variant" "${fields[@]:2:8}")
+    params=$(point_params "$variant" "${fields[@]:2:8}")
     keys=""
     for test in "${tests[@]}"; do
       seed=${test#*:}
@@ -66,44 +65,45 @@ for point in "${points[@]}"; do
       test=${test%%:*}
       if [ -n "${SWEEP_TESTS:-}" ] && [[ " $SWEEP_TESTS " != *" ${test#kernel/} "* ]]; then continue; fi
       key=sweep/$name-$variant/${test#kernel/}
-      runs+=("$key,$test,build/sim/top-$variant-sweep-$name,$seed,$variant,$defines")
+      runs+=("$key,$test,build/sim/top-$variant-sweep-$name,$seed,$params")
       keys+=" $key"
       [ "$test" = lint ] || [[ " ${builds[*]} " == *"$variant|sweep-$name|"* ]] ||
-        builds+=("$variant|sweep-$name|$defines")
+        builds+=("$variant|sweep-$name|$params")
     done
     [ -n "$keys" ] && point_keys[$name-$variant]=$keys
   done
 done
 [ "${#point_keys[@]}" -gt 0 ] || { echo "no sweep point or test selected"; exit 1; }
 
-# A build is kept when its defines are the same and no compiled source is newer.
+# A build is kept when its parameters are the same and no compiled source is newer.
 build_one() {
-  IFS='|' read -r variant sim_name defines <<< "$1"
+  IFS='|' read -r variant sim_name params <<< "$1"
   out=build/sim/top-$variant-$sim_name
-  if [ "$(cat "$out/built" 2> /dev/null)" = ok ] && [ "$(cat "$out/sweep_defines" 2> /dev/null)" = "$defines" ] &&
+  if [ "$(cat "$out/built" 2> /dev/null)" = ok ] && [ "$(cat "$out/params" 2> /dev/null)" = "$params" ] &&
     [ -z "$(find rtl dv/checkers dv/model dv/tb scripts/sim_build.sh -newer "$out/built" -type f)" ]; then
     echo "kept $out"
   else
-    SIM_DEFINES="$defines" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
-    echo "$defines" > "$out/sweep_defines"
+    SIM_PARAMS="$params" SIM_NAME=$sim_name SIM_JOBS=1 scripts/sim_build.sh top "$variant"
     echo "built $out: $(cat "$out/built")"
   fi
 }
 
-# Lint runs Verilator -Wall and slang on the variant's file list with the point's defines in
-# place of its own, as make lint does, and needs no build.
+# Lint runs Verilator -Wall and slang on the file list with the point's parameters, as make
+# lint does, and needs no build. slang takes VARIANT only as an item of variant_e.
 run_one() {
-  IFS=',' read -r key test sim_dir seed variant defines <<< "$1"
+  IFS=',' read -r key test sim_dir seed params <<< "$1"
   mkdir -p "build/test/$(dirname "$key")"
   if [ "$test" != lint ]; then
     scripts/run_test.sh "$key" "$test" "$sim_dir" "$seed"
     return
   fi
-  files=build/test/$key.f
-  { grep -v '^+define+GZWS_' "rtl/gzws_$variant.f" && printf '%s\n' $defines; } > "$files"
-  if verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f "$files" --top-module gzws_top \
-    > "build/test/$key.log" 2>&1 &&
-    slang -q -f "$files" --top gzws_top -Werror >> "build/test/$key.log" 2>&1; then
+  read -ra items <<< "$params"
+  verilator_params=("${items[@]/#/-G}")
+  slang_params=("${verilator_params[@]/#-GVARIANT=0/-GVARIANT=gzws_pkg::VARIANT_R}")
+  slang_params=("${slang_params[@]/#-GVARIANT=1/-GVARIANT=gzws_pkg::VARIANT_C}")
+  if verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f rtl/gzws.f --top-module gzws_top \
+    "${verilator_params[@]}" > "build/test/$key.log" 2>&1 &&
+    slang -q -f rtl/gzws.f --top gzws_top -Werror "${slang_params[@]}" >> "build/test/$key.log" 2>&1; then
     echo pass > "build/test/$key.result"
   else
     echo fail > "build/test/$key.result"

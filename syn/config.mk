@@ -1,8 +1,8 @@
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 GZWS_ROOT := $(abspath $(SYN_DIR)/..)
 GZWS_BUILD ?= r
-GZWS_FILE_LIST := $(GZWS_ROOT)/rtl/gzws_$(GZWS_BUILD).f
-GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_FILE_LIST))
+include $(GZWS_ROOT)/rtl/gzws_params.mk
+GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_ROOT)/rtl/gzws.f)
 
 export PLATFORM = asap7
 # a unit other than gzws_top can be taken alone, for layout unit by unit
@@ -10,26 +10,21 @@ GZWS_UNIT ?= gzws_top
 export DESIGN_NAME = $(GZWS_UNIT)
 export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)$(if $(filter layout,$(GZWS_SIZE)),_layout)$(patsubst gzws_%,_%,$(filter-out gzws_top,$(GZWS_UNIT)))
 
-# reduced sizes for layout, added to the build's own defines
-GZWS_SIZE_ITEMS := $(if $(filter layout,$(GZWS_SIZE)),$(shell cat $(SYN_DIR)/gzws_layout.f))
-
 # the synthesis RAM wrapper replaces the behavioral model
 export VERILOG_FILES = $(addprefix $(GZWS_ROOT)/,$(filter-out rtl/gzws_ram_1rw.sv,$(filter %.sv,$(GZWS_FILE_LIST_ITEMS)))) \
 	$(SYN_DIR)/gzws_ram_1rw.sv
-export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
 
-# The same configuration as parameters of the top module, for a unit that takes them as
-# parameters and is laid out alone: the package defaults, replaced by the defines of the
-# build. slang ignores a parameter that the top module does not have.
-GZWS_DEFINED = $(patsubst +define+GZWS_%,%,$(filter +define+GZWS_%,$(GZWS_FILE_LIST_ITEMS) $(GZWS_SIZE_ITEMS)))
+# Every parameter is given, because a unit laid out alone has no defaults: build R's values,
+# replaced by those of the build and, for layout, by the reduced sizes. GROUP_SIZE follows
+# NUM_WARPS unless it is set. slang ignores a parameter that the top module does not have.
 GZWS_DEFAULTS = NUM_WARPS=16 WARP_WIDTH=64 NUM_LANES=16 NUM_BANKS=4 NUM_COLLECTORS=4 NUM_REGS=64 \
 	STACK_DEPTH=16 VARIANT=0 GROUP_WAIT_LIMIT=64 CREDIT_WAIT_LIMIT=16
-GZWS_PARAMETERS = $(foreach default,$(GZWS_DEFAULTS),\
-	$(or $(lastword $(filter $(firstword $(subst =, ,$(default)))=%,$(GZWS_DEFINED))),$(default)))
-GZWS_GROUP_SIZE = $(or $(lastword $(filter GROUP_SIZE=%,$(GZWS_DEFINED))),\
+GZWS_PARAMETERS = $(call gzws_merge_params,$(GZWS_DEFAULTS),$(call gzws_merge_params,\
+	$(GZWS_PARAMS_$(GZWS_BUILD)),$(if $(filter layout,$(GZWS_SIZE)),$(GZWS_PARAMS_layout))))
+GZWS_GROUP_SIZE = $(if $(filter GROUP_SIZE=%,$(GZWS_PARAMETERS)),,\
 	GROUP_SIZE=$(patsubst NUM_WARPS=%,%,$(filter NUM_WARPS=%,$(GZWS_PARAMETERS))))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(subst VARIANT=0,VARIANT=gzws_pkg::VARIANT_R,\
-	$(subst VARIANT=1,VARIANT=gzws_pkg::VARIANT_C,$(GZWS_PARAMETERS) $(GZWS_GROUP_SIZE))))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,\
+	$(call gzws_slang_params,$(GZWS_PARAMETERS) $(GZWS_GROUP_SIZE))))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

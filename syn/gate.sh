@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: gate.sh NETLIST KERNEL SEED DEFINE...
+# usage: gate.sh NETLIST KERNEL SEED -GNAME=VALUE...
 # runs one top-level kernel on the synthesized netlist in Verilator, then the reset check in Icarus
 # the generated C++ is compiled with one job, because two parallel compiles of it can run out of memory
 set -uo pipefail
@@ -8,7 +8,7 @@ netlist=$1
 kernel=$2
 seed=$3
 shift 3
-defines=("$@")
+params=("$@")
 out=build/gate
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 cell_models=("$cells"/asap7sc7p5t_*_RVT_*.v)
@@ -19,12 +19,13 @@ mkdir -p "$out"
 [ -f "$netlist" ] || { echo "gate: missing netlist $netlist"; exit 1; }
 [ -f "dv/tests/cases/$kernel.s" ] || { echo "gate: missing kernel $kernel"; exit 1; }
 
-# the package gives the testbench its types, the netlist replaces every other rtl file
+# The package gives the testbench its types and the netlist replaces every other rtl file. The
+# parameters size the testbench as the netlist was synthesized.
 echo "gate: verilator build of tb_gzws_top on $netlist"
 if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   --timescale 1ns/10ps --x-assign unique --x-initial unique --build-jobs 1 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --top-module tb_gzws_top --Mdir "$out/top" -o sim "${defines[@]}" \
+  --top-module tb_gzws_top --Mdir "$out/top" -o sim "${params[@]}" \
   rtl/gzws_pkg.sv "$netlist" "${verilator_cell_models[@]}" syn/fakeram7_256x32.sv \
   dv/model/gzws_ref_model.sv dv/tb/gzws_tb_pkg.sv dv/tb/tb_gzws_top.sv > "$out/top_build.log" 2>&1; then
   echo "gate: verilator build failed, see $out/top_build.log"

@@ -1,7 +1,7 @@
 # opt_dff replaces the group register of the gate, reset to every warp and never
 # loaded with one group, by that constant, so it matches the original's tie-off
 [gold]
-read_slang -DGZWS_VARIANT=0 -I ../../../../rtl -G NUM_WARPS=16 -G WARP_WIDTH=64 -G NUM_LANES=16 -G NUM_REGS=64 -G GROUP_SIZE=16 -G GROUP_WAIT_LIMIT=64 -G CREDIT_WAIT_LIMIT=16 ../../../../rtl/gzws_pkg.sv ../../../../rtl/gzws_rr_arbiter.sv ../../../../rtl/gzws_scheduler.sv --top gzws_scheduler
+read_slang -I ../../../../rtl -G NUM_WARPS=16 -G WARP_WIDTH=64 -G NUM_LANES=16 -G NUM_REGS=64 -G GROUP_SIZE=16 -G GROUP_WAIT_LIMIT=64 -G CREDIT_WAIT_LIMIT=16 ../../../../rtl/gzws_pkg.sv ../../../../rtl/gzws_rr_arbiter.sv ../../../../rtl/gzws_scheduler.sv --top gzws_scheduler
 prep -top gzws_scheduler
 memory_map
 opt -full
@@ -9,7 +9,7 @@ opt_dff -sat
 opt_clean
 
 [gate]
-read_slang -DGZWS_VARIANT=0 -I ../../../../rtl -G NUM_WARPS=16 -G WARP_WIDTH=64 -G NUM_LANES=16 -G NUM_REGS=64 -G GROUP_SIZE=16 -G GROUP_WAIT_LIMIT=64 -G CREDIT_WAIT_LIMIT=16 ../../../../rtl/gzws_pkg.sv ../../../../rtl/gzws_rr_arbiter.sv gate.sv --top gzws_scheduler
+read_slang -I ../../../../rtl -G NUM_WARPS=16 -G WARP_WIDTH=64 -G NUM_LANES=16 -G NUM_REGS=64 -G GROUP_SIZE=16 -G GROUP_WAIT_LIMIT=64 -G CREDIT_WAIT_LIMIT=16 ../../../../rtl/gzws_pkg.sv ../../../../rtl/gzws_rr_arbiter.sv gate.sv --top gzws_scheduler
 prep -top gzws_scheduler
 memory_map
 opt -full

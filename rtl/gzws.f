@@ -1,4 +1,3 @@
-+define+GZWS_VARIANT=0
 +incdir+rtl
 rtl/gzws_pkg.sv
 rtl/gzws_ram_1rw.sv
