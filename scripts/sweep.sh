@@ -130,13 +130,9 @@ for point in $(printf '%s\n' "${!point_keys[@]}" | sort); do
   notes=""
   for key in ${point_keys[$point]}; do
     count_run "$key"
-    if [ -n "$listed" ] && [ "$result" = pass ]; then
-      notes+=" ${key##*/} passes but is listed as known failing;"
-    elif [ -n "$listed" ]; then
-      notes+=" ${key##*/} $result (known: $reason);"
-    elif [ "$result" != pass ]; then
-      notes+=" ${key##*/} $result, see build/test/$key.log;"
-    fi
+    [ -n "$note" ] || continue
+    [ -n "$listed" ] || note+=", see build/test/$key.log"
+    notes+=" ${key##*/} $note;"
   done
   verdict=pass
   [ "$failed" -gt 0 ] && verdict=FAIL && status=1

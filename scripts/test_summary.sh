@@ -8,10 +8,9 @@ for name in "$@"; do
   count_run "$name"
   if [ -z "$listed" ]; then
     printf '%-32s %s\n' "$name" "$result"
-    continue
+  else
+    known_lines+=("$(printf '%-32s %s' "$name" "$note")")
   fi
-  [ "$result" = pass ] && result="pass, listed as known failing"
-  known_lines+=("$(printf '%-32s %-12s %s' "$name" "$result" "known: $reason")")
 done
 
 if [ "${#known_lines[@]}" -gt 0 ]; then
