@@ -1,3 +1,5 @@
+// the testbench takes every parameter of a build, and the operand path uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 module tb_gzws_operand
   import gzws_pkg::*;
 #(
@@ -7,7 +9,11 @@ module tb_gzws_operand
     parameter int NUM_BANKS = BUILD_R.num_banks,
     parameter int NUM_COLLECTORS = BUILD_R.num_collectors,
     parameter int NUM_REGS = BUILD_R.num_regs,
+    parameter int STACK_DEPTH = BUILD_R.stack_depth,
+    parameter int GROUP_SIZE = NUM_WARPS,
     parameter variant_e VARIANT = BUILD_R.variant,
+    parameter int GROUP_WAIT_LIMIT = BUILD_R.group_wait_limit,
+    parameter int CREDIT_WAIT_LIMIT = BUILD_R.credit_wait_limit,
     localparam int OPERAND_READS = NUM_COLLECTORS * NUM_SOURCES,
     localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
     localparam int BANK_ADDR_W = $clog2(
@@ -785,3 +791,4 @@ module tb_gzws_operand
   end
 
 endmodule
+/* verilator lint_on UNUSEDPARAM */
