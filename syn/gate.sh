@@ -20,9 +20,10 @@ mkdir -p "$out"
 [ -f "dv/tests/cases/$kernel.s" ] || { echo "gate: missing kernel $kernel"; exit 1; }
 
 # The package gives the testbench its types and the netlist replaces every other rtl file. The
-# parameters size the testbench as the netlist was synthesized.
+# parameters size the testbench as the netlist was synthesized. The synthesized gzws_top has
+# no parameters left, so PINNOTFOUND is waived for the overrides that the testbench passes it.
 echo "gate: verilator build of tb_gzws_top on $netlist"
-if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
   --timescale 1ns/10ps --x-assign unique --x-initial unique --build-jobs 1 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module tb_gzws_top --Mdir "$out/top" -o sim "${params[@]}" \
