@@ -8,7 +8,7 @@ package gzws_reconv_tb_pkg;
   localparam int NUM_REGS = BUILD_R.num_regs;
   localparam int STACK_DEPTH = BUILD_R.stack_depth;
   localparam variant_e VARIANT = BUILD_R.variant;
-  localparam int ROWS = WARP_WIDTH / NUM_LANES;
+  localparam int ROW_COUNT = WARP_WIDTH / NUM_LANES;
 
   typedef logic [WARP_WIDTH-1:0] mask_t;
   typedef logic [$clog2(NUM_REGS)-1:0] reg_t;
@@ -104,14 +104,14 @@ package gzws_reconv_tb_pkg;
     int column;
     rows = 0;
     fullest = 0;
-    for (int row = 0; row < ROWS; row++) begin
+    for (int row = 0; row < ROW_COUNT; row++) begin
       if (mask[row*NUM_LANES+:NUM_LANES] != '0) begin
         rows++;
       end
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       column = 0;
-      for (int row = 0; row < ROWS; row++) begin
+      for (int row = 0; row < ROW_COUNT; row++) begin
         if (mask[row*NUM_LANES+lane]) begin
           column++;
         end
