@@ -117,8 +117,7 @@ Units
    * - ``gzws_top``
      - wiring only
    * - ``gzws_pkg``
-     - fixed sizes, enums, records of the units not yet parameterized,
-       register-bank mapping
+     - fixed sizes and types, enums, the parameter sets of builds R and C
    * - ``gzws_launch``
      - launch port, slot reservation per workgroup, initial register writes, warp start
    * - ``gzws_ibuf``
@@ -190,11 +189,9 @@ includes in its body. The module declares ``NUM_BANKS`` and the bank widths
 them. A package function with size arguments was not taken, because its
 result width could not follow the sizes and every call would need casts.
 
-Every unit and the top take their parameters in this form, and no unit reads
-a size from ``gzws_pkg``. The package still declares the sizes, set by the
-defines of the file lists, as the defaults of the top's parameters and of the
-testbenches, formal harnesses and layout sizes, so ``rtl/gzws_lint.vlt`` waives
-Verilator's ``VARHIDDEN`` in the modules whose parameters hide those names.
+Every unit and the top take their parameters in this form. ``gzws_pkg``
+declares no size that follows the configuration, only the fixed sizes and
+types, the encodings and the parameter sets ``BUILD_R`` and ``BUILD_C``.
 
 Scheduler
 ---------

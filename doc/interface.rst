@@ -84,7 +84,7 @@ also given as the constants ``BUILD_R`` and ``BUILD_C`` (type
    * - ``GROUP_SIZE``
      - int
      - 1 to ``NUM_WARPS``
-     - 16
+     - ``NUM_WARPS``
      - 16
      - 4
      - warps per fetch group
@@ -131,15 +131,15 @@ it an error with ``-Werror-USERFATAL``.
 Warps are split into fetch groups of ``GROUP_SIZE`` consecutive indices, and
 when ``GROUP_SIZE`` does not divide ``NUM_WARPS`` the last group holds the
 remainder. With ``GROUP_SIZE`` equal to ``NUM_WARPS`` there is one group and
-the pick is a round-robin over all warps, as in build R. The default of
-``GROUP_SIZE`` is 16 whatever ``NUM_WARPS`` is, so an instance with fewer than
-16 warps must set it.
+the pick is a round-robin over all warps, as in build R, and this is the
+default.
 
-A parameter that is not set takes the value of ``gzws_pkg``. The package holds
-build R's values, and the file list of build C (``rtl/gzws_c.f``) changes
-``VARIANT``, ``NUM_COLLECTORS`` and ``GROUP_SIZE`` to build C's by defines. An
-instance should set every parameter, so that it does not depend on the file
-list it is compiled with.
+The defaults are build R's values, so build C is an instance that sets
+``VARIANT``, ``NUM_COLLECTORS`` and ``GROUP_SIZE``. No define changes a size or
+the variant. The build scripts give the top's parameters on the command line,
+from ``rtl/gzws_params.mk``. Verilator takes the variant as a number
+(``-GVARIANT=1``), while slang and Yosys (``read_slang``) take it only as an
+item of the enumeration (``-GVARIANT=gzws_pkg::VARIANT_C``).
 
 Thread *t* of a warp always runs on lane *t* mod ``NUM_LANES`` and belongs to
 row *t* / ``NUM_LANES``. Fixed sizes: PC width 32, data width 32, opcode width

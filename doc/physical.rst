@@ -24,8 +24,8 @@ Flow targets
      - ``build/syn``
      - ``syn/check_reports.sh synth``
    * - ``make pnr``
-     - the whole top of build R (``BUILD`` selects another) at the sizes of
-       ``syn/gzws_layout.f``, through every flow step to ``finish``
+     - the whole top of build R (``BUILD`` selects another) at the
+       layout sizes (`Layout sizes`_), through every flow step to ``finish``
      - ``build/pnr``
      - ``syn/check_reports.sh pnr``
    * - ``make pnr PNR_UNITS=units``
@@ -126,9 +126,11 @@ the platform gives no simulation model.
 Layout sizes
 ------------
 
-``syn/gzws_layout.f`` adds defines to those of the build's file list for 4
-warps of 32 threads on 2 lanes, 2 banks per lane, 2 collectors, 16 registers
-per thread and a stack depth of 8.
+``GZWS_PARAMS_layout`` in ``rtl/gzws_params.mk`` replaces the build's
+parameters with 4 warps of 32 threads on 2 lanes, 2 banks per lane, 2
+collectors, 16 registers per thread and a stack depth of 8. ``syn/config.mk``
+passes every parameter of the top to ``read_slang`` (``VERILOG_TOP_PARAMS``),
+because a unit laid out alone has no defaults.
 
 Two lanes is below the product range of 8 to 32. It is used because the
 datapath registers (collectors, dispatch queues, write skids and slots) grow
@@ -213,8 +215,8 @@ Gate-level check
 ``make gate`` checks the final netlist of the last ``make pnr``, with its clock
 tree, repair buffers and tie cells, and fails when there is none. With
 ``GATE_STAGE=synth`` it checks the synthesized netlist of the layout build
-instead, which it synthesizes again whenever the RTL, a file list, the layout
-sizes or the RAM wrapper change. It runs a top-level kernel on the netlist in
+instead, which it synthesizes again whenever the RTL, the file list, the
+build parameters or the RAM wrapper change. It runs a top-level kernel on the netlist in
 Verilator (``random_sixteen``, seed 1, set by ``GATE_KERNEL`` and
 ``GATE_SEED``), then starts the netlist from X in Icarus and checks that every
 valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr`` is known

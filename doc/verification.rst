@@ -447,7 +447,7 @@ with one clears it and lowers ``irq``.
 per line. A third field names the build, ``r`` by default, ``c`` for build C,
 ``two`` for the two-build testbench (see `Build and run`_), or a test build of
 ``dv/tests/builds.list``. A test build is a shipped build
-with some of its defines replaced: ``c4`` is build C with four collectors and
+with some of its parameters replaced: ``c4`` is build C with four collectors and
 ``g1`` is build C with fetch groups of one warp. Its binary is
 ``build/sim/top-BASE-NAME``, compiled only when an entry names the build. The
 key of an entry is its name, then ``-SEED`` when the name is listed more than
@@ -920,7 +920,7 @@ The testbench is built from the repository root:
 .. code-block:: sh
 
    verilator --binary --timing --assert -Wall \
-     -f rtl/gzws_r.f dv/checkers/*.sv dv/model/*.sv dv/tb/*.sv \
+     -f rtl/gzws.f dv/checkers/*.sv dv/model/*.sv dv/tb/*.sv \
      --top-module tb_gzws_top -Mdir build/tb_r
 
 and run from the repository root, because kernel and fixture paths are
@@ -936,11 +936,12 @@ A bound assertion that fails stops the simulation, and the test then prints
 plusarg ``+assert_off`` turns the bound assertions off so that the model checks
 can run on. No listed test uses it.
 
-Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench takes
-every size, the variant and the wait limits from the parameters of
-``tb_gzws_top``, which are named as the parameter table of :doc:`interface`
-names them, and passes them to ``gzws_top``. Their defaults are the values of
-``gzws_pkg``, so the same sources run on both builds. The classes of the
+The testbench takes every size, the variant and the wait limits from the
+parameters of ``tb_gzws_top``, which are named as the parameter table of
+:doc:`interface` names them, and passes them to ``gzws_top``. Their defaults
+are build R's values, and build C is built by adding ``-GVARIANT=1
+-GNUM_COLLECTORS=8 -GGROUP_SIZE=4`` to the command above
+(``GZWS_PARAMS_c`` in ``rtl/gzws_params.mk``). The classes of the
 testbench and of the model take the sizes and the variant as one ``config_t``
 parameter, and ``gzws_ref_types`` derives from it every record whose widths
 follow the sizes.
@@ -950,12 +951,9 @@ follow the sizes.
 the test named by the plusargs on both at once. Each instance prefixes its log
 lines with its hierarchical name (``tb_gzws_two_builds.build_r``, for example),
 and the test passes
-when both instances pass. ``make test`` builds it with build R's file list in
-``build/sim/top-two`` and runs ``basic`` (seed 1) and ``random_mixed`` (seed 23)
-on it, keyed ``basic-two`` and ``random_mixed-two``. Both are listed as known
-failures, because the scheduler, the operand block, the write slots and the
-writeback unit still take their sizes and variant from ``gzws_pkg``, so the
-build C instance is not yet a correct build C.
+when both instances pass. ``make test`` builds it in ``build/sim/top-two`` and
+runs ``basic`` (seed 1) and ``random_mixed`` (seed 23) on it, keyed
+``basic-two`` and ``random_mixed-two``.
 
 Parameter sweep
 ~~~~~~~~~~~~~~~
@@ -964,8 +962,8 @@ Parameter sweep
 ``dv/tests/sweep.list`` and runs each point's tests on each variant named for
 it. It is run outside CI. Each point is a build of its own
 (``build/sim/top-VARIANT-sweep-NAME``), made by
-``scripts/sim_build.sh`` with the sizes given as ``GZWS_*`` defines in place of
-those of the file list. A run is keyed ``sweep/NAME-VARIANT/TEST``, and its log
+``scripts/sim_build.sh`` with the point's sizes and variant given as
+parameters of ``tb_gzws_top``. A run is keyed ``sweep/NAME-VARIANT/TEST``, and its log
 and result are kept under ``build/test`` with that key. The builds of the
 points selected are made first and their runs follow, ``SWEEP_JOBS`` at a time
 (2 by default). The target ends with one line per point and variant (``pass``
@@ -996,7 +994,7 @@ points ``min`` and ``max``, and the corner shapes below. ROWS is
    ``eight_warps``, "R, C", 8, 64, 16, 4, 4, 4, 64, 16, 2, "the fewest warps, banks and collectors at which the issue-rate target is stated"
 
 Every point runs ``lint`` (Verilator -Wall with the waivers of
-``rtl/gzws_lint.vlt``, and slang, on the point's file list, as ``make lint``
+``rtl/gzws_lint.vlt``, and slang, with the point's parameters, as ``make lint``
 does for the shipped builds), the testbench's built-in tests (``basic``,
 ``branchy`` on seed 7, the seven ``err_*`` tests with ``err_interleaved`` on
 seed 3, and ``csr_basic``, ``csr_counters`` and ``csr_trap``), the corner
@@ -1192,8 +1190,9 @@ file after another in name order (also under ``make -j``), and passes ``-j 2``
 to SymbiYosys (``FORMAL_JOBS``), so at most two solver processes run at once.
 It fails on any task that does not pass, an undecided or timed-out one
 included. The harnesses are built at the reduced size of
-``dv/formal/sizes.f``: 4 warps of 8 threads on 4 lanes, 2 banks, 2
-collectors, 16 registers and a stack depth of 8. Each property is asserted
+``dv/formal/sizes.f``, which gives them to every harness as parameters: 4
+warps of 8 threads on 4 lanes, 2 banks, 2 collectors, 16 registers and a
+stack depth of 8. Each property is asserted
 twice on the same condition signals of ``gzws_top_formal_checker``: as an
 immediate assertion in the harness for the proof, and as concurrent SVA in the
 checker, which is bound into ``gzws_top`` in every top-level test.
@@ -1444,8 +1443,11 @@ The scheduler harness (``gzws_scheduler_formal``) drives the ports of
 ``gzws_scheduler`` at the proof size with fetch groups of 2 warps, and the
 tasks whose names end in ``_g1`` and ``_g4`` repeat it with groups of 1 warp
 and of all 4 warps. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to
-4 and 2 and the environment bounds *B* and *Q* of the wait bound to 2 and 2,
-all by defines in the ``read_slang`` lines of the ``.sby`` files. The shipped
+4 and 2 as parameters of the harness, and the environment bounds *B* and *Q*
+of the wait bound to 2 and 2 by the defines ``GZWS_RETURN_BOUND`` and
+``GZWS_POP_BOUND``, all in the ``read_slang`` lines of the ``.sby`` files. The
+bounds stay defines because the checker that uses them is bound into every
+``gzws_scheduler``, and a bind cannot take a parameter of the harness. The shipped
 builds use limits of 64 and 16. The counters are sized from the same
 parameters and compared with them, so the proof checks the same logic with
 shorter counts. At these sizes a pick round *P* is 15 cycles, a reservation

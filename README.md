@@ -58,7 +58,7 @@ plan, proofs and mutants in `doc/verification.rst`, synthesis and layout in
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, the headers of sized records (`gzws_types.svh`) and of the bank mapping (`gzws_banks.svh`), and the file lists `gzws_r.f` and `gzws_c.f` |
+| `rtl/` | RTL, one module per file, the headers of sized records (`gzws_types.svh`) and of the bank mapping (`gzws_banks.svh`), the file list `gzws.f` and the parameters of the builds (`gzws_params.mk`) |
 | `dv/checkers/` | bound assertion checkers and measurement probes |
 | `dv/units/` | unit testbenches of the scoreboard, the reconvergence unit and the operand path |
 | `dv/tb/`, `dv/model/` | top-level testbenches (one build, and a build R and a build C instance side by side) and the transaction-level reference model |
@@ -80,7 +80,11 @@ installed. The test command, which CI runs, is
 make lint test elab
 ```
 
-`make lint` runs Verilator -Wall and slang on both builds. `make test` builds
+Both builds compile the same file list, `rtl/gzws.f`. The parameters of
+`gzws_top` select the build: their defaults are build R, and
+`rtl/gzws_params.mk` gives those of build C and of the layout sizes, which the
+Makefile and the flow configuration pass to each tool. `make lint` runs
+Verilator -Wall and slang on both builds. `make test` builds
 the unit testbenches and one top-level testbench per build that the test lists
 name (the shipped builds and the unit testbenches with line and cover-point
 coverage, the test builds of `dv/tests/builds.list` and the two-build testbench `dv/tb/tb_gzws_two_builds.sv` without), runs every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`,
@@ -95,8 +99,9 @@ run is missing. `make perf-seeds`, `make perf-groups` and
 `make sweep` run outside CI, and so do `make synth`, `make pnr`, `make cells`
 and `make gate`, which use the OpenROAD flow. `make synth` synthesizes both
 builds at full size. `make pnr` lays out the whole top of variant R at the
-reduced sizes of `syn/gzws_layout.f` (4 warps of 32 threads on 2 lanes, 2
-banks per lane, 2 collectors, 16 registers and a stack of 8), or its units
+reduced sizes of `GZWS_PARAMS_layout` in `rtl/gzws_params.mk` (4 warps of 32
+threads on 2 lanes, 2 banks per lane, 2 collectors, 16 registers and a stack
+of 8), or its units
 one by one with `PNR_UNITS=units`, as described in `doc/physical.rst`.
 
 ## Measured results
@@ -104,7 +109,7 @@ one by one with `PNR_UNITS=units`, as described in `doc/physical.rst`.
 A figure is from the target named, on the current RTL unless a commit is
 given. The `make test` figures come from one run of `.ci/run` at the seeds of
 the test lists, and a kernel that misses a target it sets fails. The
-"four collectors" column is build C with `GZWS_NUM_COLLECTORS` = 4 (test build
+"four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build
 `c4`).
 
 | Figure | Target | Build R | Build C | Four collectors | Measured by | RTL |
@@ -168,7 +173,12 @@ elaboration. Yosys equivalence checks of the scheduler (builds R and C) and
 of the writeback unit (build R), a comparison of the flattened netlists of the
 top after the operand block's conversion, and the top-level runs compared
 before and after each conversion found no change in the logic. No such check
-covers the whole converted top.
+covers the whole converted top. The size and variant defines were removed
+after that, and every result and figure line of `make test` was the same
+before and after their removal. The removal also corrected the length of the
+operand read list of an instance whose collector count differed from the
+package's, which affected only the build C instance of the two-build netlist
+and testbench.
 Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
@@ -181,7 +191,6 @@ Variant C has not been laid out, so it is not part of a release.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
-- The package `gzws_pkg` still declares the sizes, set by defines in the file lists, as the defaults of `gzws_top`'s parameters and of the testbenches, formal harnesses, layout sizes and sweep points, although no unit reads them. `make sweep` selects a point by these defines.
 - The one line point of `make coverage` not hit is `bank_address` of `rtl/gzws_banks.svh` in the writeback unit, which includes the header and uses only `bank_of`. The coverage table lists the `.sv` files only, so the header counts in the total alone.
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
