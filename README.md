@@ -139,6 +139,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
+| the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1442 s and 7,750 s in all: test 840 s (3652 s), then coverage 7 s (7 s) and mutants 595 s (2540 s), and beside them lint 78 s (21 s), elab 687 s (447 s) and formal 1196 s (1083 s), on a machine shared with other jobs; 1229 s and 7,560 s on commit 37f61a0 with less load (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
@@ -174,11 +175,13 @@ of the writeback unit (build R), a comparison of the flattened netlists of the
 top after the operand block's conversion, and the top-level runs compared
 before and after each conversion found no change in the logic. No such check
 covers the whole converted top. The size and variant defines were removed
-after that, and every result and figure line of `make test` was the same
-before and after their removal. The removal also corrected the length of the
-operand read list of an instance whose collector count differed from the
-package's, which affected only the build C instance of the two-build netlist
-and testbench.
+after that. Every result and figure line of `make test` was the same before
+and after their removal, and so was the synthesized netlist of build R at the
+layout sizes, byte for byte. The removal also corrected the length of the
+operand read list in the top of an instance whose collector count differed
+from the package's. That affected the build C instance of the two-build
+netlist and testbench, and build C at the layout sizes, whose synthesized
+netlist is the same as before only with the old length restored.
 Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
