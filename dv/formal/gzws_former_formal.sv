@@ -1,6 +1,14 @@
 module gzws_former_formal
   import gzws_pkg::*;
-(
+#(
+    parameter int NUM_WARPS,
+    parameter int WARP_WIDTH,
+    parameter int NUM_LANES,
+    parameter int NUM_COLLECTORS,
+    parameter int NUM_REGS,
+    parameter variant_e VARIANT,
+    `include "gzws_types.svh"
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        issue_valid,
@@ -87,13 +95,14 @@ module gzws_former_formal
   );
 
   gzws_top_formal_checker #(
-      .NUM_WARPS    (NUM_WARPS),
-      .WARP_WIDTH   (WARP_WIDTH),
-      .NUM_LANES    (NUM_LANES),
-      .NUM_REGS     (NUM_REGS),
-      .VARIANT      (VARIANT),
-      .CHECK_THREADS(1'b1),
-      .CHECK_HAZARDS(1'b0)
+      .NUM_WARPS     (NUM_WARPS),
+      .WARP_WIDTH    (WARP_WIDTH),
+      .NUM_LANES     (NUM_LANES),
+      .NUM_COLLECTORS(NUM_COLLECTORS),
+      .NUM_REGS      (NUM_REGS),
+      .VARIANT       (VARIANT),
+      .CHECK_THREADS (1'b1),
+      .CHECK_HAZARDS (1'b0)
   ) u_props (
       .clk                               (clk),
       .rst_n                             (rst_n),
