@@ -1321,12 +1321,16 @@ The elab stage took 84 s (``make elab-r``), 63 s (``make elab-c``) and
 which runs on the design as ``read_slang`` flattens it and finds loops that
 cross module ports only there, so the passes were left as they are.
 
-The test builds ``c4`` and ``g1`` differ from build C in one size
-each, but every generated file includes the header of every class, so no
-object of one can be taken for another, and this was not tried. Verilator
-itself takes about 6 s of a top-level build, so its thread settings were
-not measured. ``--nounroll`` for the ``yices`` tasks was tried before and
-did not lower the processor time of the formal stage.
+The Verilator runtime files are compiled by the same command in every build
+with coverage and in every build without, so the compiler cache can serve one
+compile of each variant to every other build, as it did to the mutants above.
+A runtime library would need the same two variants, so it was not tried. The
+test builds ``c4`` and ``g1`` differ from build C in one size each, but every
+generated file includes the header of every class, so no object of one can be
+taken for another, and this was not tried either. Verilator itself takes
+about 6 s of a top-level build, so its thread settings were not measured.
+``--nounroll`` for the ``yices`` tasks was tried before and did not lower the
+processor time of the formal stage.
 
 Formal proofs
 -------------
