@@ -1233,6 +1233,47 @@ part of the design that every generated file includes, is compiled afresh in
 full (371 s for M007 in ``gzws_fifo`` and for M028 in the scheduler), and a
 fault elsewhere takes most objects from the compiler cache (12 s to 64 s).
 
+A clean ``.ci/run`` of commit 5e082ce, which reads the precompiled headers,
+runs ccache in depend mode and runs the scheduler covers with ``boolector``,
+was made in a fresh clone with an empty ``HOME`` and with ``CI_JOBS=1`` and
+``FORMAL_JOBS=1``, so that at most four processes of it ran at once, on the
+8-core machine while other jobs ran on it. Every stage passed. The run took
+3177 s of wall time and 4,145 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Processor time
+   * - ``make lint``
+     - 23 s
+     - 15 s
+   * - ``make elab``
+     - 353 s
+     - 236 s
+   * - ``make formal``
+     - 743 s
+     - 633 s
+   * - ``make test`` (144 runs)
+     - 1787 s
+     - 1647 s
+   * - ``make coverage``
+     - 7 s
+     - 5 s
+   * - ``make mutants`` (43 rows run)
+     - 1383 s
+     - 1606 s
+
+In the test stage the nine builds took 1,105 s and the 144 runs 498 s. In the
+mutants stage the builds took 1,222 s and the test runs 126 s, and M007 and
+M028, which compile the top-level testbench afresh, took 176 s and 165 s to
+build. The test runs execute the same code as in the 8-job run above and took
+half of its 996 s, so fewer processes sharing the cores account for part of
+the drop. This run therefore shows the processor time at one job per stage,
+and `Build and proof time`_ gives the saving of each change. No run at 8 jobs
+has been made since.
+
 A kernel's ``.max_cycles`` sets the testbench's cycle watchdog, which ends a
 run that hangs, as a mutant can make it. ``perf_issue_full`` (and
 ``perf_seeds_full``, which includes it) sets it to 65,000 cycles. The stream

@@ -141,7 +141,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
-| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1442 s and 7,750 s in all: test 840 s (3652 s), then coverage 7 s (7 s) and mutants 595 s (2540 s), and beside them lint 78 s (21 s), elab 687 s (447 s) and formal 1196 s (1083 s), on a machine shared with other jobs; 1229 s and 7,560 s on commit 37f61a0 with less load (`doc/verification.rst`, CI) | | | `.ci/run` | |
+| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 3177 s and 4,145 s in all with one job per stage (`CI_JOBS=1`, `FORMAL_JOBS=1`) on a machine shared with other jobs: test 1787 s (1647 s), then coverage 7 s (5 s) and mutants 1383 s (1606 s), and beside them lint 23 s (15 s), elab 353 s (236 s) and formal 743 s (633 s). At 8 jobs and before the precompiled headers, 1229 s and 7,560 s (commit 37f61a0) and 1442 s and 7,750 s (commit 4d69b88) (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
 of each stream over the seeds run, on the RTL of commit 2b476a3.
@@ -194,7 +194,7 @@ Variant C has not been laid out, so it is not part of a release.
 
 - Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
-- A clean `.ci/run` took 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores) before the testbench builds read precompiled headers, above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again. With the precompiled headers and ccache in depend mode, the nine builds of the test stage took 1,345 s instead of 1,954 s and the builds of four sample mutants 260 s instead of 437 s, and the three scheduler cover tasks now use boolector, which is faster than yices on them (`doc/verification.rst`, Build and proof time). No whole `.ci/run` has been made since, so the target is not yet shown to be met.
+- A clean `.ci/run` with one job per stage took 4,145 s of processor time, below the target of 6,000 s, but 3177 s of wall time, above the aim of half an hour. At 8 jobs it took 7,560 to 7,750 s before the testbench builds read precompiled headers, and it has not been run at 8 jobs since. Processor time grows with the processes that share the cores (the unchanged test runs took 498 s at one job per stage against 996 s at 8 jobs), so whether an 8-job run meets the target is not known. The precompiled headers and ccache in depend mode cut the nine builds of the test stage from 1,954 s to 1,345 s and the builds of four sample mutants from 437 s to 260 s, and the three scheduler cover tasks use boolector, which is faster than yices on them (`doc/verification.rst`, Build and proof time).
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
 - `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `eight_rows` and `eight_warps`, which passed. `max`, `two_banks` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
