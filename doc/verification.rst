@@ -130,6 +130,30 @@ warp exited with sub-warps still in flight.
 Slots are assigned by the block. The testbench maps a slot to a launch at the
 START command, in launch order.
 
+End of a run
+~~~~~~~~~~~~
+
+After the testbench has printed ``PASS`` or ``FAIL:``, the probes print their
+figures and make the checks that the kernel asks for in their final blocks.
+Every figure is printed and every check is made whatever failed first. A
+failed probe check prints a line ``ERROR at the end of the run:`` with the
+check and its figure after its ``FIGURE`` line. The testbench's own checks at
+the end of a kernel (``SUBWARPS``, the dispatched count, the issue-rate and
+slot-use targets, ``min_dispatch_after_stop`` and the repeated records) print
+an ``ERROR`` line each, also when the run has already printed the 20 error
+lines that the log allows. A run in which the test or a check failed ends with
+``%Fatal: ... test NAME seed N failed`` and a non-zero exit status, so a
+failing run names every failed check, one line each.
+
+Every testbench and probe with a final block counts itself in the package
+``gzws_run_end_pkg`` when the run starts and closes there at the end of its
+final block, and only the last to close calls ``$fatal``. Because ``$fatal``
+exits at once, a call from an earlier final block, or from the testbench
+before its ``$finish``, would keep the final blocks still to run from
+printing. The operand unit testbench, whose collectors carry the same probe,
+ends its runs in the same way. A probe added with a final block must take
+part as well.
+
 Kernel format
 -------------
 
@@ -378,7 +402,8 @@ Tests
 
 A test is selected by ``+test=NAME`` and seeded by ``+seed=N``, which feeds every
 random choice in the testbench. Every test ends with the line ``PASS``, or with
-``FAIL:`` and the first error and a non-zero exit status.
+``FAIL:`` and the first error, and the run then ends as described in
+`End of a run`_.
 
 .. list-table::
    :header-rows: 1
@@ -946,10 +971,13 @@ relative to it (``+root=DIR`` changes that):
    build/tb_r/Vtb_gzws_top +test=kernel +kernel=dv/tests/cases/sm3_hash.s +seed=31
    build/tb_r/Vtb_gzws_top +test=err_no_entry +seed=1
 
-A bound assertion that fails stops the simulation, and the test then prints
-``FAIL: simulation stopped before the test ended``. For diagnosis only, the
-plusarg ``+assert_off`` turns the bound assertions off so that the model checks
-can run on. No listed test uses it.
+A bound assertion that fails ends the run at once with a non-zero exit
+status, because Verilator stops at the first assertion error. Neither the
+test's last line nor the end-of-run figures are then printed. A run whose
+events run out before the test ends prints
+``FAIL: simulation stopped before the test ended`` and fails. For diagnosis
+only, the plusarg ``+assert_off`` turns the bound assertions off so that the
+model checks can run on. No listed test uses it.
 
 Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench takes
 every size, the variant and the wait limits from the parameters of

@@ -21,8 +21,8 @@ for key in "$@"; do
   [ "$result" = pass ] || [ -n "$listed" ] || failing+=("$key")
 done
 
-# Lowest, median and highest over the runs that printed the figure. A run that fails in
-# the testbench stops before the collect-latency probe prints, so that count is given.
+# Lowest, median and highest over the runs that printed the figure. A run stopped by an
+# assertion or a time-out prints no collect-latency figure, so that count is given.
 spread() {
   local format=$1
   shift

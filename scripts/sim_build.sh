@@ -65,7 +65,7 @@ else
   mapfile -t units < <(grep '^rtl/.*\.sv$' "$file_list")
   rtl=(-f "$file_list")
 fi
-checkers=()
+checkers=(dv/checkers/gzws_run_end_pkg.sv)
 for unit in "${units[@]}"; do
   for checker in dv/checkers/"$(basename "$unit" .sv)"_checker.sv \
     dv/checkers/"$(basename "$unit" .sv)"_*_checker.sv; do

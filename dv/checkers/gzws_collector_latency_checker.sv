@@ -65,30 +65,37 @@ package gzws_collect_latency_pkg;
     return file_knob(root, path, name, -1, 0);
   endfunction
 
-  function automatic bit report();
+  // a missed check is named at once, and fails the run when the last party closes
+  function automatic void report();
     int median;
     int tail;
     int median_target;
     int tail_target;
-    bit missed;
     median = percentile(0.5);
     tail   = percentile(0.99);
     $display("collect latency: %0d sub-warps, median %0d, 99th percentile %0d, longest %0d",
              samples(), median, tail, longest());
     median_target = kernel_knob("check_collect_median");
-    tail_target = kernel_knob("check_collect_p99");
-    missed = 1'b0;
+    tail_target   = kernel_knob("check_collect_p99");
     if (median_target >= 0) begin
       $display("FIGURE collect_median=%0d target=%0d %0s", median, median_target,
                median >= 0 && median <= median_target ? "MET" : "MISSED");
-      missed |= median < 0 || median > median_target;
+      if (median < 0 || median > median_target)
+        gzws_run_end_pkg::fail(
+            $sformatf(
+            "collect-latency median %0d is above the kernel's check of %0d", median, median_target
+            ));
     end
     if (tail_target >= 0) begin
       $display("FIGURE collect_p99=%0d target=%0d %0s", tail, tail_target,
                tail >= 0 && tail <= tail_target ? "MET" : "MISSED");
-      missed |= tail < 0 || tail > tail_target;
+      if (tail < 0 || tail > tail_target)
+        gzws_run_end_pkg::fail($sformatf(
+                               "collect-latency 99th percentile %0d is above the kernel's check of %0d",
+                               tail,
+                               tail_target
+                               ));
     end
-    return missed;
   endfunction
 endpackage
 /* verilator lint_on DECLFILENAME */
@@ -107,7 +114,10 @@ module gzws_collector_latency_checker (
 
   assign bin = age > LATENCY_MAX ? LATENCY_MAX : age;
 
-  initial instances++;
+  initial begin
+    instances++;
+    gzws_run_end_pkg::parties++;
+  end
 
   // a refill in the cycle of a take records the old sub-warp before the new one starts
   always @(posedge clk) begin
@@ -131,9 +141,8 @@ module gzws_collector_latency_checker (
   // the last instance to finish prints the figures of all collectors
   final begin
     reported++;
-    if (reported == instances && samples() > 0) begin
-      if (report()) $fatal(1, "collect latency misses the target the kernel checks");
-    end
+    if (reported == instances && samples() > 0) report();
+    gzws_run_end_pkg::close();
   end
 
 endmodule

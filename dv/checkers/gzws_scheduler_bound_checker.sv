@@ -186,6 +186,7 @@ module gzws_scheduler_bound_checker
     closest_wait = 0;
     closest_bound = 0;
     cycle = 0;
+    gzws_run_end_pkg::parties++;
   end
 
   // longest wait, and the wait closest to its own bound
@@ -222,6 +223,7 @@ module gzws_scheduler_bound_checker
           closest_wait,
           closest_bound
       );
+    gzws_run_end_pkg::close();
   end
 
   a_wait_bound :

@@ -90,6 +90,7 @@ module gzws_scheduler_group_checker
     cycle = 0;
     longest_wait_cycle = -1;
     first_busy_move_cycle = -1;
+    gzws_run_end_pkg::parties++;
   end
 
   // wait of a warp that became ready outside the active group, up to its pick
@@ -187,40 +188,56 @@ module gzws_scheduler_group_checker
             longest_wait_pickable
         );
     end
-    if (!check_figures()) $fatal(1, "a fetch-group figure misses the limit the kernel checks");
+    check_figures();
+    gzws_run_end_pkg::close();
   end
 
   // limits asked for by the kernel knobs check_group_wait, min_stopped_group_moves and
   // max_busy_group_moves
-  function automatic bit check_figures();
+  function automatic void check_figures();
     int wait_limit;
     longint moves_minimum;
     longint busy_moves_limit;
     longint busy_moves;
-    bit met;
     wait_limit = gzws_collect_latency_pkg::kernel_knob("check_group_wait");
     moves_minimum = longint'(gzws_collect_latency_pkg::kernel_knob("min_stopped_group_moves"));
     busy_moves_limit = longint'(gzws_collect_latency_pkg::kernel_knob("max_busy_group_moves"));
     busy_moves = moves - stalled_moves;
-    met = 1'b1;
     if (wait_limit >= 0) begin
       $display("FIGURE group_wait_check=%0d target=%0d %0s (%0d waits measured)", longest_wait,
                wait_limit, outside_waits > 0 && longest_wait <= wait_limit ? "MET" : "MISSED",
                outside_waits);
-      met &= outside_waits > 0 && longest_wait <= wait_limit;
+      if (outside_waits == 0)
+        gzws_run_end_pkg::fail(
+            "no wait from ready outside the active group to a pick was measured");
+      else if (longest_wait > wait_limit)
+        gzws_run_end_pkg::fail($sformatf(
+                               "a warp waited %0d cycles outside the active group, above the kernel's check of %0d",
+                               longest_wait,
+                               wait_limit
+                               ));
     end
     if (moves_minimum >= 0) begin
       $display("FIGURE stopped_group_moves=%0d target=%0d %0s", stopped_moves, moves_minimum,
                stopped_moves >= moves_minimum ? "MET" : "MISSED");
-      met &= stopped_moves >= moves_minimum;
+      if (stopped_moves < moves_minimum)
+        gzws_run_end_pkg::fail($sformatf(
+                               "%0d group moves off a draining member, below the kernel's minimum of %0d",
+                               stopped_moves,
+                               moves_minimum
+                               ));
     end
     if (busy_moves_limit >= 0) begin
       $display("FIGURE busy_group_moves=%0d target=%0d %0s (first at clock %0d)", busy_moves,
                busy_moves_limit, busy_moves <= busy_moves_limit ? "MET" : "MISSED",
                first_busy_move_cycle);
-      met &= busy_moves <= busy_moves_limit;
+      if (busy_moves > busy_moves_limit)
+        gzws_run_end_pkg::fail($sformatf(
+                               "%0d group moves off a busy member, above the kernel's limit of %0d",
+                               busy_moves,
+                               busy_moves_limit
+                               ));
     end
-    return met;
   endfunction
 
 endmodule

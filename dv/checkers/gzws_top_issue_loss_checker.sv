@@ -269,6 +269,7 @@ module gzws_top_issue_loss_checker
     first_full = -1;
     last_full = -1;
     foreach (idle_warps[cause]) idle_warps[cause] = 0;
+    gzws_run_end_pkg::parties++;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,6 +448,7 @@ module gzws_top_issue_loss_checker
             offer_refused_one_lane, lanes);
       end
     end
+    gzws_run_end_pkg::close();
   end
 
 endmodule

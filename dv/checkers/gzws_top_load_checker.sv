@@ -35,6 +35,7 @@ module gzws_top_load_checker
     first_write = -1;
     last_write = -1;
     write_cycles = 0;
+    gzws_run_end_pkg::parties++;
   end
 
   // cycles that take a writing record, over the span from the first to the last
@@ -53,6 +54,7 @@ module gzws_top_load_checker
                last_write - first_write + 1,
                real'(write_cycles) / real'(last_write - first_write + 1));
     end
+    gzws_run_end_pkg::close();
   end
 
 endmodule

@@ -43,6 +43,13 @@ package gzws_tb_pkg;
       if (error_count <= 20) $display("%sERROR cycle %0d: %s", prefix, cycle, message);
     endfunction
 
+    // an end-of-run check is printed past the cap, so that every failed one is named
+    function void end_error(string message);
+      if (error_count == 0) first_error = message;
+      error_count++;
+      $display("%sERROR cycle %0d: %s", prefix, cycle, message);
+    endfunction
+
     function void note(string message);
       $display("%scycle %0d: %s", prefix, cycle, message);
     endfunction

@@ -600,14 +600,15 @@ module tb_gzws_top
     real target;
     csr_read(CSR_SUBWARPS, subwarps);
     if (int'(subwarps) != kernel.model.total_subwarps)
-      log.error($sformatf(
-                "SUBWARPS reads %0d, the model issues %0d", subwarps, kernel.model.total_subwarps));
+      log.end_error(
+          $sformatf(
+          "SUBWARPS reads %0d, the model issues %0d", subwarps, kernel.model.total_subwarps));
     if (scoreboard.dispatched != kernel.model.total_subwarps)
-      log.error($sformatf(
-                "%0d sub-warps dispatched, the model issues %0d",
-                scoreboard.dispatched,
-                kernel.model.total_subwarps
-                ));
+      log.end_error($sformatf(
+                    "%0d sub-warps dispatched, the model issues %0d",
+                    scoreboard.dispatched,
+                    kernel.model.total_subwarps
+                    ));
     span = scoreboard.last_dispatch - scoreboard.first_dispatch + 1;
     rate = span > 0 ? real'(subwarps) / real'(span) : 0.0;
     log.note($sformatf(
@@ -622,13 +623,14 @@ module tb_gzws_top
                                      kernel.knobs.get_real("check_issue_rate", 0.0));
       $display("FIGURE issue_rate=%0.3f target=%0.3f %0s", rate, target,
                rate >= target ? "MET" : "MISSED");
-      if (rate < target) log.error($sformatf("issue rate %0.4f is below %0.3f", rate, target));
+      if (rate < target) log.end_error($sformatf("issue rate %0.4f is below %0.3f", rate, target));
     end
     if (kernel.knobs.exists("target_slot_use")) begin
       target = kernel.knobs.get_real("target_slot_use", 0.0);
       $display("FIGURE slot_use=%0.3f target=%0.3f %0s", rate, target,
                rate >= target ? "MET" : "MISSED");
-      if (rate < target) log.error($sformatf("issue-slot use %0.4f is below %0.3f", rate, target));
+      if (rate < target)
+        log.end_error($sformatf("issue-slot use %0.4f is below %0.3f", rate, target));
     end
   endtask
 
@@ -689,18 +691,18 @@ module tb_gzws_top
              "%0d sub-warps dispatched after their warp's STOP", scoreboard.dispatched_after_stop));
     after_stop_minimum = kernel.knobs.get_int("min_dispatch_after_stop", 0);
     if (scoreboard.dispatched_after_stop < after_stop_minimum)
-      log.error($sformatf(
-                "%0d sub-warps dispatched after their warp's STOP, at least %0d expected",
-                scoreboard.dispatched_after_stop,
-                after_stop_minimum
-                ));
+      log.end_error($sformatf(
+                    "%0d sub-warps dispatched after their warp's STOP, at least %0d expected",
+                    scoreboard.dispatched_after_stop,
+                    after_stop_minimum
+                    ));
     if (duplicate_last) begin
       log.note($sformatf(
                "%0d last records repeated, %0d of them with a register write",
                duplicates,
                duplicate_writes
                ));
-      if (duplicate_writes == 0) log.error("no last record with a register write was repeated");
+      if (duplicate_writes == 0) log.end_error("no last record with a register write was repeated");
     end
   endfunction
 
@@ -1296,15 +1298,19 @@ module tb_gzws_top
     endcase
   endtask
 
-  // a bound assertion stops the simulation before the test can report
+  // a failed test ends the run in the last final block, after the probes have reported
   final begin
     if (!test_reported) $display("%sFAIL: simulation stopped before the test ended", log.prefix);
+    if (!test_reported || log.error_count != 0) gzws_run_end_pkg::failures++;
+    gzws_run_end_pkg::close();
   end
 
   initial begin
+    gzws_run_end_pkg::parties++;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "kernel";
+    gzws_run_end_pkg::run_name = $sformatf("test %s seed %0d", test_name, seed);
     // diagnosis only: lets the model checks run past a failing bound assertion
     if ($test$plusargs("assert_off")) $assertoff;
     random = new(longint'(seed));
@@ -1332,7 +1338,7 @@ module tb_gzws_top
       $finish;
     end else begin
       $display("FAIL: %s (%0d errors)", log.first_error, log.error_count);
-      $fatal(1, "test %s seed %0d failed", test_name, seed);
+      $finish;
     end
   end
 

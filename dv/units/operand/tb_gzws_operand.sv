@@ -662,10 +662,15 @@ module tb_gzws_operand;
     drain();
   endtask
 
+  // a failed run ends in the last final block, after the collect-latency probe has reported
+  final gzws_run_end_pkg::close();
+
   initial begin
     int seed;
     int reset_identity;
     int guard;
+    gzws_run_end_pkg::parties++;
+    gzws_run_end_pkg::run_name = "operand testbench";
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -763,9 +768,7 @@ module tb_gzws_operand;
     measure_rate(STREAM_CYCLES);
 
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1);
-    end
+    if (failed != 0) gzws_run_end_pkg::failures++;
     $finish;
   end
 
