@@ -677,10 +677,11 @@ below. Each kernel keeps its own masks, loads, loop counts and figures.
 
 ``perf_issue_row`` runs its own stream of the same kind on other registers,
 and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
-destination removed. ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, and the kernels that include them, follow
-``perf_warps.s`` with ``.resident_warps 16``, so they launch 16 warps at the
-shipped builds and as many as the build holds at a sweep point with fewer.
+destination removed. ``perf_issue_full``, ``perf_issue_row``,
+``perf_issue_scattered`` and ``perf_collect_latency``, and the kernels that
+include them, follow ``perf_warps.s`` with ``.resident_warps 16``, so they
+launch 16 warps at the shipped builds and as many as the build holds at a
+sweep point with fewer.
 
 Corner cases and reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1051,21 +1052,25 @@ of 64 or more threads also run ``loop_divergent_exit`` (seed 11) and
 ``if_else`` (seed 7), and those of them with eight or more warps
 ``random_mixed`` (seed 23), because these kernels name ``r60`` to ``r63``,
 launch 64-thread warps, and ``random_mixed`` puts its eight launches in one
-workgroup. ``two_banks`` and ``eight_warps`` also run ``perf_issue_full``
-(seed 28) and ``perf_issue_row`` (seed 29), and ``eight_warps``
-``perf_issue_scattered`` (seed 32), and the target prints their issue rates.
-The specification's issue-rate target applies at ``eight_warps`` only, the one
-point with eight or more warps, four banks and four collectors that has the
-64 registers these kernels name (``one_row`` has 32). At ``two_banks`` a
-two-source stream needs three accesses on two single-port banks, which bounds
-its rate at 0.67, so the kernels' 0.9 check is a known failure there.
+workgroup. ``two_banks`` and ``eight_warps`` also run the rate set,
+``perf_issue_full`` (seed 28), ``perf_issue_row`` (seed 29) and
+``perf_collect_latency`` (seed 33), and ``eight_warps`` runs
+``perf_issue_scattered`` (seed 32) as well. The target prints their issue
+rates. The specification's issue-rate and collect-latency targets apply at
+``eight_warps`` only, the one point with eight or more warps, four banks and
+four collectors that has the 64 registers these kernels name (``one_row`` has
+32). At ``two_banks`` a two-source stream needs three accesses on two
+single-port banks, which bounds its rate at 0.67 (0.8 for
+``perf_collect_latency``, in which half of the instructions write), so the
+kernels' 0.9 check is a known failure there.
 ``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
 The table gives the sweep as measured on the RTL of the commit in its last
-column. Commits 2b2e09f and 5911a91 differ in the parameter form only. The
-``lint`` run of every point has been made, and every test of ``min``,
+column. Commits 2b2e09f and 5911a91 differ in the parameter form only, and
+the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
+into headers and keep one warning out of synthesis. The ``lint`` run of every point has been made, and every test of ``min``,
 ``one_row``, ``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and
 ``eight_warps``. The other points have not been built on this RTL. The issue
 rates are those of ``perf_issue_full``, ``perf_issue_row`` and
@@ -1091,15 +1096,18 @@ masks, RTL of commit 43b5452).
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 26, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, b21c14f
-   ``eight_warps``, C, 26, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, b21c14f
+   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, 9f71b7f
+   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, 9f71b7f
 
 The rate kernels launch as many warps as the build holds, up to 16, so at
 ``eight_warps`` they run on 8 warps, 4 banks and 4 collectors, the smallest
-configuration at which the specification states the issue-rate target. Every
-run met 0.9. The table below gives the runs of ``make sweep`` at the seeds of
-``dv/tests/sweep.list``, and the lowest and highest issue rate of each kernel
-on seeds 32 to 41, run on the point's binaries with
+configuration at which the specification states the issue-rate and
+collect-latency targets. Every run met 0.9, and ``perf_collect_latency``, with
+writing records taken in 52 % of the cycles, met the collect-latency target
+(median 2, 99th percentile 6) with 1 and 4 on both variants. The table below
+gives the runs of ``make sweep`` at the seeds of ``dv/tests/sweep.list``, and
+the lowest and highest issue rate of each kernel on seeds 32 to 41, run on the
+point's binaries with
 ``scripts/run_test.sh KEY kernel/KERNEL build/sim/top-VARIANT-sweep-eight_warps SEED``.
 The collect-latency median and 99th percentile were the same on every seed of
 a kernel and variant. Full and one-row masks give the same figures on both
@@ -1110,16 +1118,18 @@ banks. The median of 3 cycles of the scattered masks on variant C is
 measured at full writeback load, and the specification's median of 2 applies
 at half load.
 
-.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit b21c14f)
+.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit 9f71b7f)
    :header-rows: 1
 
    Kernel, Variant, Seed, Issue rate, Collect-latency median, 99th percentile, Issue rate on seeds 32 to 41
    ``perf_issue_full``, R, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, R, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, R, 32, 0.9967, 1, 3, 0.9961 to 0.9967
+   ``perf_collect_latency``, R, 33, 0.9977, 1, 4, 0.9973 to 0.9982
    ``perf_issue_full``, C, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, C, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, C, 32, 0.9153, 3, 5, 0.9056 to 0.9211
+   ``perf_collect_latency``, C, 33, 0.9977, 1, 4, 0.9973 to 0.9982
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,

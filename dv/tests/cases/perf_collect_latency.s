@@ -1,5 +1,6 @@
-# collect latency on a dependency-free two-source ALU stream with random registers and sixteen full warps, half of the instructions writing a register, so writebacks come on about half of the cycles
+# collect latency on a dependency-free two-source ALU stream with random registers and up to sixteen full warps, half of the instructions writing a register, so writebacks come on about half of the cycles
 .include common/perf_warps.s
+.resident_warps 16
 .knob target_issue_rate 0.9
 .knob check_collect_median 2
 .knob check_collect_p99 6
