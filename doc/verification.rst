@@ -1070,13 +1070,13 @@ run takes about nine minutes of processor time.
 The table gives the sweep as measured on the RTL of the commit in its last
 column. Commits 2b2e09f and 5911a91 differ in the parameter form only, and
 the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
-into headers and keep one warning out of synthesis. The ``lint`` run of every point has been made, and every test of ``min``,
-``one_row``, ``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and
-``eight_warps``. The other points have not been built on this RTL. The issue
-rates are those of ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, in that order. The last rate figures measured at
-``two_banks`` are those of build R (0.656 at full masks and 0.619 at one-row
-masks, RTL of commit 43b5452).
+into headers and keep one warning out of synthesis. The ``lint`` run of every
+point has been made, and every test of ``min``, ``one_row``,
+``sixteen_rows``, ``odd_sizes``, ``two_banks``, ``eight_rows`` and
+``eight_warps``. ``max`` and ``wide_lanes`` have not been built on this RTL.
+The issue rates are those of ``perf_issue_full``, ``perf_issue_row``,
+``perf_collect_latency`` and, at ``eight_warps``, ``perf_issue_scattered``, in
+that order.
 
 .. csv-table:: Sweep results (passed, failed and known failing runs)
    :header-rows: 1
@@ -1091,13 +1091,22 @@ masks, RTL of commit 43b5452).
    ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
+   ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, 9f71b7f
-   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, 9f71b7f
+   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, 9f71b7f
+   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, 9f71b7f
+
+At ``two_banks`` every run outside the rate set passed on both variants, and
+the three rate kernels are known failures with the same figures on both. They
+miss the kernels' issue-rate check of 0.9, as the bank count requires.
+``perf_issue_row`` also misses its 99th-percentile check of 6 with 9, and
+``perf_collect_latency``, with writing records in 40 % of the cycles, misses
+its median check of 2 with 4 (99th percentile 6). ``perf_issue_full`` gives a
+median of 5 and a 99th percentile of 6, at its check. The specification sets
+none of these limits at two banks.
 
 The rate kernels launch as many warps as the build holds, up to 16, so at
 ``eight_warps`` they run on 8 warps, 4 banks and 4 collectors, the smallest
@@ -1266,7 +1275,7 @@ run that hangs, as a mutant can make it. ``perf_issue_full`` (and
 ``perf_seeds_full``, which includes it) sets it to 65,000 cycles. The stream
 ends at cycle 32,727 on build C (``make build/test/perf_issue_full-c.result``),
 and at the issue rate of the ``two_banks`` sweep point, the lowest that any
-target measures, it would take about 50,000 cycles.
+target measures, it ends at cycle 49,783 (``make sweep``, ``two_banks``).
 
 Formal proofs
 -------------

@@ -123,8 +123,9 @@ the test lists, and a kernel that misses a target it sets fails. The
 | issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 1.000 | | `make perf-groups` | 2b476a3 |
 | the same, one-row masks | 0.9 | | 0.961, 0.958, 0.958, 0.958 | | `make perf-groups` | 2b476a3 |
 | the same, scattered masks | 0.9 | | 0.951, 0.945, 0.947, 0.947 | | `make perf-groups` | 2b476a3 |
-| issue rate at 8 warps, 4 banks and 4 collectors, full, one-row and scattered masks | 0.9 | 0.998, 0.948, 0.997 | 0.998, 0.948, 0.915 | | `make sweep` (`eight_warps`) | b21c14f |
-| issue rate with two banks per lane, full and one-row masks | none (two single-port banks bound it at 0.67) | 0.656 and 0.619 | | | `make sweep` (`two_banks`) | 43b5452 |
+| issue rate at 8 warps, 4 banks and 4 collectors, full, one-row and scattered masks | 0.9 | 0.998, 0.948, 0.997 | 0.998, 0.948, 0.915 | | `make sweep` (`eight_warps`) | |
+| collect latency median and 99th percentile at 8 warps, 4 banks and 4 collectors, writing records on about half of the cycles | 2 and 6 | 1 and 4 | 1 and 4 | | `make sweep` (`eight_warps`, `perf_collect_latency`) | |
+| issue rate with two banks per lane, full and one-row masks, and the stream of `perf_collect_latency` | none (two single-port banks bound it at 0.67, and at 0.8 where half of the instructions write) | 0.656, 0.629 and 0.764 | 0.656, 0.629 and 0.764 | | `make sweep` (`two_banks`) | |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) | |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) | |
 | line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 100 % (435 of 435) | | | `make coverage` | |
@@ -183,7 +184,7 @@ Variant C has not been laid out, so it is not part of a release.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` takes 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores), above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it: 2,300 s of the test stage is nine builds and 2,147 s of the mutants stage is rebuilds, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again (371 s each). Precompiled headers, which would save the parsing of the runtime headers in each of about 80 generated files per build, have not been tried with the compiler cache.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `eight_rows` and `eight_warps`, which passed. `max`, `two_banks` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
+- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `two_banks`, `eight_rows` and `eight_warps`, which passed except the three rate kernels at `two_banks`. `max` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. At `two_banks` the rate kernels miss the kernels' issue-rate check of 0.9 on both builds, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only, and the runs are known failures. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
