@@ -130,6 +130,30 @@ warp exited with sub-warps still in flight.
 Slots are assigned by the block. The testbench maps a slot to a launch at the
 START command, in launch order.
 
+End of a run
+~~~~~~~~~~~~
+
+After the testbench has printed ``PASS`` or ``FAIL:``, the probes print their
+figures and make the checks that the kernel asks for in their final blocks.
+Every figure is printed and every check is made whatever failed first. A
+failed probe check prints a line ``ERROR at the end of the run:`` with the
+check and its figure after its ``FIGURE`` line. The testbench's own checks at
+the end of a kernel (``SUBWARPS``, the dispatched count, the issue-rate and
+slot-use targets, ``min_dispatch_after_stop`` and the repeated records) print
+an ``ERROR`` line each, also when the run has already printed the 20 error
+lines that the log allows. A run in which the test or a check failed ends with
+``%Fatal: ... test NAME seed N failed`` and a non-zero exit status, so a
+failing run names every failed check, one line each.
+
+Every testbench and probe with a final block counts itself in the package
+``gzws_run_end_pkg`` when the run starts and closes there at the end of its
+final block, and only the last to close calls ``$fatal``. Because ``$fatal``
+exits at once, a call from an earlier final block, or from the testbench
+before its ``$finish``, would keep the final blocks still to run from
+printing. The operand unit testbench, whose collectors carry the same probe,
+ends its runs in the same way. A probe added with a final block must take
+part as well.
+
 Kernel format
 -------------
 
@@ -378,7 +402,8 @@ Tests
 
 A test is selected by ``+test=NAME`` and seeded by ``+seed=N``, which feeds every
 random choice in the testbench. Every test ends with the line ``PASS``, or with
-``FAIL:`` and the first error and a non-zero exit status.
+``FAIL:`` and the first error, and the run then ends as described in
+`End of a run`_.
 
 .. list-table::
    :header-rows: 1
@@ -652,10 +677,11 @@ below. Each kernel keeps its own masks, loads, loop counts and figures.
 
 ``perf_issue_row`` runs its own stream of the same kind on other registers,
 and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
-destination removed. ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, and the kernels that include them, follow
-``perf_warps.s`` with ``.resident_warps 16``, so they launch 16 warps at the
-shipped builds and as many as the build holds at a sweep point with fewer.
+destination removed. ``perf_issue_full``, ``perf_issue_row``,
+``perf_issue_scattered`` and ``perf_collect_latency``, and the kernels that
+include them, follow ``perf_warps.s`` with ``.resident_warps 16``, so they
+launch 16 warps at the shipped builds and as many as the build holds at a
+sweep point with fewer.
 
 Corner cases and reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -946,10 +972,13 @@ relative to it (``+root=DIR`` changes that):
    build/tb_r/Vtb_gzws_top +test=kernel +kernel=dv/tests/cases/sm3_hash.s +seed=31
    build/tb_r/Vtb_gzws_top +test=err_no_entry +seed=1
 
-A bound assertion that fails stops the simulation, and the test then prints
-``FAIL: simulation stopped before the test ended``. For diagnosis only, the
-plusarg ``+assert_off`` turns the bound assertions off so that the model checks
-can run on. No listed test uses it.
+A bound assertion that fails ends the run at once with a non-zero exit
+status, because Verilator stops at the first assertion error. Neither the
+test's last line nor the end-of-run figures are then printed. A run whose
+events run out before the test ends prints
+``FAIL: simulation stopped before the test ended`` and fails. For diagnosis
+only, the plusarg ``+assert_off`` turns the bound assertions off so that the
+model checks can run on. No listed test uses it.
 
 The testbench takes every size, the variant and the wait limits from the
 parameters of ``tb_gzws_top``, which are named as the parameter table of
@@ -1021,27 +1050,31 @@ of 64 or more threads also run ``loop_divergent_exit`` (seed 11) and
 ``if_else`` (seed 7), and those of them with eight or more warps
 ``random_mixed`` (seed 23), because these kernels name ``r60`` to ``r63``,
 launch 64-thread warps, and ``random_mixed`` puts its eight launches in one
-workgroup. ``two_banks`` and ``eight_warps`` also run ``perf_issue_full``
-(seed 28) and ``perf_issue_row`` (seed 29), and ``eight_warps``
-``perf_issue_scattered`` (seed 32), and the target prints their issue rates.
-The specification's issue-rate target applies at ``eight_warps`` only, the one
-point with eight or more warps, four banks and four collectors that has the
-64 registers these kernels name (``one_row`` has 32). At ``two_banks`` a
-two-source stream needs three accesses on two single-port banks, which bounds
-its rate at 0.67, so the kernels' 0.9 check is a known failure there.
+workgroup. ``two_banks`` and ``eight_warps`` also run the rate set,
+``perf_issue_full`` (seed 28), ``perf_issue_row`` (seed 29) and
+``perf_collect_latency`` (seed 33), and ``eight_warps`` runs
+``perf_issue_scattered`` (seed 32) as well. The target prints their issue
+rates. The specification's issue-rate and collect-latency targets apply at
+``eight_warps`` only, the one point with eight or more warps, four banks and
+four collectors that has the 64 registers these kernels name (``one_row`` has
+32). At ``two_banks`` a two-source stream needs three accesses on two
+single-port banks, which bounds its rate at 0.67 (0.8 for
+``perf_collect_latency``, in which half of the instructions write), so the
+kernels' 0.9 check is a known failure there.
 ``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
 The table gives the sweep as measured on the RTL of the commit in its last
-column. Commits 2b2e09f and 5911a91 differ in the parameter form only. The
-``lint`` run of every point has been made, and every test of ``min``,
-``one_row``, ``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and
-``eight_warps``. The other points have not been built on this RTL. The issue
-rates are those of ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, in that order. The last rate figures measured at
-``two_banks`` are those of build R (0.656 at full masks and 0.619 at one-row
-masks, RTL of commit 43b5452).
+column. Commits 2b2e09f and 5911a91 differ in the parameter form only, and
+the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
+into headers and keep one warning out of synthesis. The ``lint`` run of every
+point has been made, and every test of ``min``, ``one_row``,
+``sixteen_rows``, ``odd_sizes``, ``two_banks``, ``eight_rows`` and
+``eight_warps``. ``max`` and ``wide_lanes`` have not been built on this RTL.
+The issue rates are those of ``perf_issue_full``, ``perf_issue_row``,
+``perf_collect_latency`` and, at ``eight_warps``, ``perf_issue_scattered``, in
+that order.
 
 .. csv-table:: Sweep results (passed, failed and known failing runs)
    :header-rows: 1
@@ -1056,20 +1089,32 @@ masks, RTL of commit 43b5452).
    ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
+   ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
    ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 26, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, b21c14f
-   ``eight_warps``, C, 26, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, b21c14f
+   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, 9f71b7f
+   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, 9f71b7f
+
+At ``two_banks`` every run outside the rate set passed on both variants, and
+the three rate kernels are known failures with the same figures on both. They
+miss the kernels' issue-rate check of 0.9, as the bank count requires.
+``perf_issue_row`` also misses its 99th-percentile check of 6 with 9, and
+``perf_collect_latency``, with writing records in 40 % of the cycles, misses
+its median check of 2 with 4 (99th percentile 6). ``perf_issue_full`` gives a
+median of 5 and a 99th percentile of 6, at its check. The specification sets
+none of these limits at two banks.
 
 The rate kernels launch as many warps as the build holds, up to 16, so at
 ``eight_warps`` they run on 8 warps, 4 banks and 4 collectors, the smallest
-configuration at which the specification states the issue-rate target. Every
-run met 0.9. The table below gives the runs of ``make sweep`` at the seeds of
-``dv/tests/sweep.list``, and the lowest and highest issue rate of each kernel
-on seeds 32 to 41, run on the point's binaries with
+configuration at which the specification states the issue-rate and
+collect-latency targets. Every run met 0.9, and ``perf_collect_latency``, with
+writing records taken in 52 % of the cycles, met the collect-latency target
+(median 2, 99th percentile 6) with 1 and 4 on both variants. The table below
+gives the runs of ``make sweep`` at the seeds of ``dv/tests/sweep.list``, and
+the lowest and highest issue rate of each kernel on seeds 32 to 41, run on the
+point's binaries with
 ``scripts/run_test.sh KEY kernel/KERNEL build/sim/top-VARIANT-sweep-eight_warps SEED``.
 The collect-latency median and 99th percentile were the same on every seed of
 a kernel and variant. Full and one-row masks give the same figures on both
@@ -1080,16 +1125,18 @@ banks. The median of 3 cycles of the scattered masks on variant C is
 measured at full writeback load, and the specification's median of 2 applies
 at half load.
 
-.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit b21c14f)
+.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit 9f71b7f)
    :header-rows: 1
 
    Kernel, Variant, Seed, Issue rate, Collect-latency median, 99th percentile, Issue rate on seeds 32 to 41
    ``perf_issue_full``, R, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, R, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, R, 32, 0.9967, 1, 3, 0.9961 to 0.9967
+   ``perf_collect_latency``, R, 33, 0.9977, 1, 4, 0.9973 to 0.9982
    ``perf_issue_full``, C, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, C, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, C, 32, 0.9153, 3, 5, 0.9056 to 0.9211
+   ``perf_collect_latency``, C, 33, 0.9977, 1, 4, 0.9973 to 0.9982
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
@@ -1226,7 +1273,7 @@ run that hangs, as a mutant can make it. ``perf_issue_full`` (and
 ``perf_seeds_full``, which includes it) sets it to 65,000 cycles. The stream
 ends at cycle 32,727 on build C (``make build/test/perf_issue_full-c.result``),
 and at the issue rate of the ``two_banks`` sweep point, the lowest that any
-target measures, it would take about 50,000 cycles.
+target measures, it ends at cycle 49,783 (``make sweep``, ``two_banks``).
 
 Formal proofs
 -------------
