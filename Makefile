@@ -51,7 +51,7 @@ TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 COVERAGE_TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(SHIPPED_TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS) two) test test-results coverage formal synth pnr cells gate mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS) two) test test-results coverage formal synth pnr cells gate equiv mutants clean FORCE
 
 all: lint test elab
 
@@ -314,6 +314,42 @@ $(GATE_RESULTS)/1_2_yosys.v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) syn/gzws_lay
 gate: $(if $(filter synth,$(GATE_STAGE)),$(GATE_NETLIST))
 	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
 	  $(shell grep -h '^+define+' $(call FILE_LIST,$(BUILD)) syn/gzws_layout.f)
+
+# Whole-top equivalence of the current RTL with the RTL of EQUIV_REF, outside CI. The
+# reference takes its sizes from the defines of its file lists, the current RTL from top
+# parameters alone, as syn/config.mk gives them to the layout flow. slang keeps the first
+# definition of a macro, so the layout sizes go ahead of the build's own defines.
+EQUIV_REF ?= 2b476a3
+EQUIV_SIZE ?= layout
+EQUIV_JOBS ?= 4
+EQUIV_DIR = build/equiv/$(BUILD)-$(EQUIV_SIZE)
+EQUIV_GOLD = $(EQUIV_DIR)/ref
+
+equiv:
+	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_GOLD)
+	@git archive -o $(EQUIV_DIR)/ref.tar $(EQUIV_REF) rtl syn && tar -xf $(EQUIV_DIR)/ref.tar -C $(EQUIV_GOLD)
+	@{ echo "--dir-prefix $(CURDIR)/$(EQUIV_GOLD)/"; echo "+incdir+$(CURDIR)/$(EQUIV_GOLD)/rtl"; \
+	  $(if $(filter layout,$(EQUIV_SIZE)),cat $(EQUIV_GOLD)/syn/gzws_layout.f;) \
+	  cat $(EQUIV_GOLD)/rtl/gzws_$(BUILD).f; } > $(EQUIV_DIR)/gold.f
+	@$(MAKE) -s --no-print-directory -f syn/config.mk GZWS_BUILD=$(BUILD) GZWS_SIZE=$(EQUIV_SIZE) \
+	  --eval 'parameters: ; @echo $$(VERILOG_TOP_PARAMS)' parameters > $(EQUIV_DIR)/parameters
+	@{ echo "--dir-prefix $(CURDIR)/"; echo "+incdir+$(CURDIR)/rtl"; grep -v '^+define+' rtl/gzws_$(BUILD).f; \
+	  xargs -n 2 printf -- '-G %s=%s\n' < $(EQUIV_DIR)/parameters; } > $(EQUIV_DIR)/gate.f
+	@echo "eqy, build $(BUILD) at $(EQUIV_SIZE) size, $(EQUIV_REF) against the current RTL"
+	@start=$$(date +%s); \
+	(cd $(EQUIV_DIR) && eqy -f -j $(EQUIV_JOBS) -d work $(CURDIR)/dv/formal/gzws_top.eqy > eqy.log 2>&1); \
+	status=$$?; times > $(EQUIV_DIR)/times; \
+	awk -v wall=$$(($$(date +%s) - start)) 'NR == 2 { for (i = 1; i <= 2; i++) { \
+	  split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
+	  END { printf "%d s, processor time %.0f s\n", wall, total }' $(EQUIV_DIR)/times; \
+	cd $(EQUIV_DIR)/work; \
+	awk '/^#/ { next } FILENAME == "matched.ids" { seen["gold " $$1 " " $$2]; seen["gate " $$1 " " $$3]; next } \
+	  $$3 ~ /^w=/ { side = (FILENAME == "gold.ids" ? "gold" : "gate"); \
+	    if (!((side " " $$1 " " $$2) in seen)) { print "unmatched " side " net " $$1 "." $$2; unmatched++ } } \
+	  END { exit unmatched > 0 }' matched.ids gold.ids gate_recoded.ids || status=1; \
+	grep -E 'Could not prove|encountered an error|DONE' ../eqy.log | sed 's/^.*\] /  /'; \
+	if [ $$status -eq 0 ] && [ -f PASS ] && grep -q '^EQY .* Successfully proved designs equivalent$$' ../eqy.log; then \
+	  echo "equivalent"; else echo "equiv failed, see $(EQUIV_DIR)/eqy.log"; exit 1; fi
 
 # mutants, each applied to its own copy of the tree and run in parallel
 mutants:
