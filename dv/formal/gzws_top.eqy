@@ -19,6 +19,14 @@ opt_clean
 [collect *]
 join *
 
+# Wide partitions, such as the payload of a dispatch queue, take minutes in the SAT
+# solver of Yosys and seconds in abc pdr, so a partition that sat has not proved within
+# 20 s is passed on to pdr.
 [strategy sat]
 use sat
 depth 5
+timeout 20
+
+[strategy pdr]
+use sby
+engine abc pdr
