@@ -333,7 +333,7 @@ equiv:
 	  cat $(EQUIV_GOLD)/rtl/gzws_$(BUILD).f; } > $(EQUIV_DIR)/gold.f
 	@$(MAKE) -s --no-print-directory -f syn/config.mk GZWS_BUILD=$(BUILD) GZWS_SIZE=$(EQUIV_SIZE) \
 	  --eval 'parameters: ; @echo $$(VERILOG_TOP_PARAMS)' parameters > $(EQUIV_DIR)/parameters
-	@{ echo "--dir-prefix $(CURDIR)/"; echo "+incdir+$(CURDIR)/rtl"; grep -v '^+define+' rtl/gzws_$(BUILD).f; \
+	@{ echo "--dir-prefix $(CURDIR)/"; echo "+incdir+$(CURDIR)/rtl"; grep -v '^+define+' $(call FILE_LIST,$(BUILD)); \
 	  xargs -n 2 printf -- '-G %s=%s\n' < $(EQUIV_DIR)/parameters; } > $(EQUIV_DIR)/gate.f
 	@echo "eqy, build $(BUILD) at $(EQUIV_SIZE) size, $(EQUIV_REF) against the current RTL"
 	@start=$$(date +%s); \
