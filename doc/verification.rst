@@ -1758,6 +1758,154 @@ warp at its first SFU instruction, and the longest wait of the run reached
 2376 cycles. Unchanged, the kernel passed with a longest wait of 117 cycles on
 build R and 118 on build C.
 
+Equivalence with the release RTL
+--------------------------------
+
+``make equiv`` proves with eqy that the whole ``gzws_top`` of the current RTL
+is equivalent to the ``gzws_top`` of a reference commit. The reference is
+``EQUIV_REF``, by default commit 2b476a3, the RTL of release 1.0, in which the
+sizes and the variant are set by defines. ``BUILD`` (``r`` or ``c``) selects
+the build and ``EQUIV_SIZE`` the sizes: ``layout`` for those of
+``syn/gzws_layout.f`` and ``full`` for the shipped ones. The target runs
+outside CI and keeps its files in ``build/equiv/BUILD-SIZE``.
+
+The ``rtl`` and ``syn`` folders of the reference are exported there with
+``git archive``. The reference is read with the defines of its own
+``syn/gzws_layout.f`` (at the layout sizes) and of its build's file list. The
+current RTL is read with its build's file list less the ``+define+`` lines,
+and every size, the variant and the wait limits are given as parameters of
+``gzws_top``, the ``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the
+layout flow. The package defaults of the current RTL are then those of the
+full size, so a unit that still took a size from ``gzws_pkg`` would fail the
+check at the layout sizes. slang keeps the first definition of a macro, so the
+layout sizes are placed ahead of the build's own defines. Note that the layout
+flow of the reference commit passed them in the other order, so a layout of
+build C at that commit would have been elaborated with 8 collectors, not the 2
+of ``syn/gzws_layout.f``. The current flow takes the collector count from the
+top parameter, which is 2. Variant C was not laid out at the reference commit.
+
+Both sides are read by ``read_slang`` with the hierarchy kept, as the layout
+flow reads them, and are then flattened. The RAM model ``gzws_ram_1rw`` is a
+black box on both sides. Every instance (the register banks and the stack RAM)
+is emptied and removed by ``expose -evert``, which turns its inputs (clock,
+enable, write, address and write data) into outputs of the top that are
+compared, and its read data into an input that both sides share. Arrays that
+``read_slang`` infers as memories are mapped to flops. eqy matches nets by name and proves one
+partition per net, with the matched nets that feed a partition equal on both
+sides. A partition is first given to the SAT solver of Yosys (temporal
+induction of at most 5 steps, 20 s), and one not proved in that time to
+``abc pdr``.
+
+The target fails when eqy does not end with PASS, when any partition is not
+proved (failed, undecided or ended by an error), when a port of one top is
+missing from the other, and when a named net of either design has no net of
+the same name in the other. It prints the wall and processor time of the run
+and the result.
+
+.. list-table:: Runs of ``make equiv``
+   :header-rows: 1
+
+   * - Build
+     - Sizes
+     - RTL and reference
+     - Result
+     - Partitions
+     - Jobs
+     - Wall time
+     - Processor time
+     - Peak memory
+   * - R
+     - layout
+     - b21c14f against 2b476a3
+     - equivalent
+     - 1294
+     - 4
+     - 256 s
+     - 383 s
+     - 1.4 GB
+   * - C
+     - layout
+     - b21c14f against 2b476a3
+     - equivalent
+     - 1329
+     - 2
+     - 264 s
+     - 353 s
+     - 1.5 GB
+   * - R
+     - full
+     - b21c14f against 2b476a3
+     - not done, stopped after 700 s with 191 partitions proved and none
+       failed
+     - 2246
+     - 4
+     -
+     -
+     - 3.7 GB
+   * - C
+     - full
+     - b21c14f against 2b476a3
+     - not run
+     -
+     -
+     -
+     -
+     -
+   * - R
+     - layout
+     - 4794175 against d43344b
+     - equivalent
+     - 1294
+     - 2
+     - 300 s
+     - 352 s
+     - 1.6 GB
+   * - C
+     - layout
+     - 4794175 against d43344b
+     - equivalent
+     - 1329
+     - 2
+     - 276 s
+     - 361 s
+     - 1.5 GB
+
+The runs were made on an 8-core machine shared with other runs. The peak
+memory is the largest sum of the resident memory of all processes of a run,
+sampled every 2 s outside the target. At the layout sizes every partition was
+proved by the SAT step. Commit 4794175 takes every size from parameters and
+has no size defines left in the package, so its run was made in a copy of
+that tree with this target added.
+
+The full-size run of build R was stopped by hand. It had spent 90 s reading,
+45 s combining and 185 s partitioning the designs, each of which holds about
+259,000 cells after the arrays are mapped to flops, and in its first 310 s of
+proofs it had proved 191 of the 2246 partitions. The 12 wide partitions
+reached by then (the entries and write data of the dispatch queues, and the
+sub-warp records that the operand block passes to dispatch) had each run the SAT step to its 20 s limit and were waiting for
+``abc pdr``. At that rate the run would have taken more than an hour, and its
+peak memory of 3.7 GB left too little room beside a layout run on the same
+machine. Build C at full size was not run for the same reasons.
+
+Two faults, each applied to a copy of the tree, make the check fail on build
+R at the layout sizes. Row M030 of the mutant table (the scoreboard count
+written for the next warp) fails the partition of
+``u_scoreboard.count_d``. The lowest bit of the bank address inverted at the
+RAM port (``.address (address ^ 1)`` in ``gzws_regfile``) fails the address
+partitions of all four banks, the outputs that ``expose -evert`` made of the
+black-box inputs included.
+
+The check does not cover:
+
+* the RAM model itself and the synthesis RAM wrapper ``syn/gzws_ram_1rw.sv``,
+* the elaboration checks of the current ``gzws_top``, which make no logic, and
+  its range warning, which ``read_slang`` leaves out because it defines
+  ``SYNTHESIS``,
+* bits that the reference leaves undefined, which the eqy miter does not
+  compare,
+* configurations other than those in the table, and the synthesized or laid
+  out netlists.
+
 Limits
 ------
 
