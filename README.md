@@ -64,7 +64,7 @@ plan, proofs and mutants in `doc/verification.rst`, synthesis and layout in
 | `dv/tb/`, `dv/model/` | top-level testbenches (one build, and a build R and a build C instance side by side) and the transaction-level reference model |
 | `dv/elab/` | the two-instance netlist that `make elab` reads |
 | `dv/tests/` | kernels (`cases/`), OpenSSL-generated SM3 fixtures (`fixtures/`) and test lists |
-| `dv/formal/` | SymbiYosys harnesses and their `.sby` files |
+| `dv/formal/` | SymbiYosys harnesses and their `.sby` files, and the eqy file of `make equiv` |
 | `dv/coverage/`, `dv/mutants/` | coverage exclusions, and the mutant table |
 | `syn/` | OpenROAD flow configuration, constraints, the RAM macro wrapper and the report checks |
 | `include/` | C register header |
@@ -93,7 +93,9 @@ with its wall and processor time. `make coverage` fails when a figure is below i
 target, when an exclusion no longer matches its line, or when the data of a
 run is missing. `make perf-seeds`, `make perf-groups` and
 `make sweep` run outside CI, and so do `make synth`, `make pnr`, `make cells`
-and `make gate`, which use the OpenROAD flow. `make synth` synthesizes both
+and `make gate`, which use the OpenROAD flow, and `make equiv`, which proves
+with eqy that the whole top is equivalent to that of a reference commit
+(`doc/verification.rst`). `make synth` synthesizes both
 builds at full size. `make pnr` lays out the whole top of variant R at the
 reduced sizes of `syn/gzws_layout.f` (4 warps of 32 threads on 2 lanes, 2
 banks per lane, 2 collectors, 16 registers and a stack of 8), or its units
@@ -134,6 +136,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
+| whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | b21c14f |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1442 s and 7,750 s in all: test 840 s (3652 s), then coverage 7 s (7 s) and mutants 595 s (2540 s), and beside them lint 78 s (21 s), elab 687 s (447 s) and formal 1196 s (1083 s), on a machine shared with other jobs; 1229 s and 7,560 s on commit 37f61a0 with less load (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
@@ -167,13 +170,16 @@ parameters of every unit and of `gzws_top`, and the top checks them at
 elaboration. Yosys equivalence checks of the scheduler (builds R and C) and
 of the writeback unit (build R), a comparison of the flattened netlists of the
 top after the operand block's conversion, and the top-level runs compared
-before and after each conversion found no change in the logic. No such check
-covers the whole converted top.
+before and after each conversion found no change in the logic. `make equiv`
+then proved the whole top of commit b21c14f equivalent to that of commit
+2b476a3 for builds R and C at the layout sizes, with the RAM model as a black
+box (`doc/verification.rst`).
 Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
 
 - Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
+- `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` takes 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores), above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it: 2,300 s of the test stage is nine builds and 2,147 s of the mutants stage is rebuilds, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again (371 s each). Precompiled headers, which would save the parsing of the runtime headers in each of about 80 generated files per build, have not been tried with the compiler cache.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
