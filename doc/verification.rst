@@ -1771,7 +1771,9 @@ outside CI and keeps its files in ``build/equiv/BUILD-SIZE``.
 
 The ``rtl`` and ``syn`` folders of the reference are exported there with
 ``git archive``. The reference is read with the defines of its own
-``syn/gzws_layout.f`` (at the layout sizes) and of its build's file list. The
+``syn/gzws_layout.f`` (at the layout sizes) and of its build's file list
+(``rtl/gzws_r.f`` or ``rtl/gzws_c.f``), so it must be a commit whose sizes are
+still set by these defines, such as 2b476a3 or d43344b. The
 current RTL is read with its build's file list less the ``+define+`` lines,
 and every size, the variant and the wait limits are given as parameters of
 ``gzws_top``, the ``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the
