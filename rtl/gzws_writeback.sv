@@ -7,8 +7,7 @@ module gzws_writeback
     parameter int NUM_BANKS,
     parameter int NUM_REGS,
     parameter variant_e VARIANT,
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,
@@ -53,7 +52,7 @@ module gzws_writeback
     slot_mask_t need;
   } skid_entry_t;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
 
   // skids
   skid_entry_t   [NUM_EXEC_UNITS-1:0]                                skid_push_data;

@@ -12,8 +12,7 @@ module gzws_write_slots_checker
     localparam int NUM_SLICES = (VARIANT == VARIANT_C) ? NUM_LANES : 1,
     localparam int SLICE_LANES = NUM_LANES / NUM_SLICES,
     localparam int SLOT_COUNT_W = $clog2(WRITE_SLOT_DEPTH + 1),
-    localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int BANK_ADDR_W = $clog2(NUM_WARPS * WARP_WIDTH / NUM_LANES * NUM_REGS / NUM_BANKS),
+    `include "gzws_bank_sizes.svh"
     `include "gzws_types.svh"
 ) (
     input logic clk,
@@ -45,7 +44,8 @@ module gzws_write_slots_checker
   logic slots_within_depth;
   logic slot_push_room;
 
-  `include "gzws_banks.svh"
+  `include "gzws_bank_of.svh"
+  `include "gzws_bank_address.svh"
 
   assign launch_bank = int'(bank_of(
       launch_writeback_write.warp, launch_writeback_write.row, launch_writeback_write.register_index

@@ -58,7 +58,7 @@ plan, proofs and mutants in `doc/verification.rst`, synthesis and layout in
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, the headers of sized records (`gzws_types.svh`) and of the bank mapping (`gzws_banks.svh`), and the file lists `gzws_r.f` and `gzws_c.f` |
+| `rtl/` | RTL, one module per file, the headers of sized records (`gzws_types.svh`), of the bank sizes (`gzws_bank_sizes.svh`) and of the two bank mapping functions (`gzws_bank_of.svh`, `gzws_bank_address.svh`), and the file lists `gzws_r.f` and `gzws_c.f` |
 | `dv/checkers/` | bound assertion checkers and measurement probes |
 | `dv/units/` | unit testbenches of the scoreboard, the reconvergence unit and the operand path |
 | `dv/tb/`, `dv/model/` | top-level testbenches (one build, and a build R and a build C instance side by side) and the transaction-level reference model |
@@ -90,8 +90,8 @@ as failed. `make elab` reads both builds, and one netlist with an instance of ea
 combinational loop, undriven wire or multiply driven net. CI (`.ci/run`) also
 runs `make formal`, `make coverage` and `make mutants`, and prints every stage
 with its wall and processor time. `make coverage` fails when a figure is below its
-target, when an exclusion no longer matches its line, or when the data of a
-run is missing. `make perf-seeds`, `make perf-groups` and
+target, when an exclusion no longer matches its line, when the data of a
+run is missing, or when an RTL file or header with points has no row in its table. `make perf-seeds`, `make perf-groups` and
 `make sweep` run outside CI, and so do `make synth`, `make pnr`, `make cells`
 and `make gate`, which use the OpenROAD flow, and `make equiv`, which proves
 with eqy that the whole top is equivalent to that of a reference commit
@@ -125,10 +125,11 @@ the test lists, and a kernel that misses a target it sets fails. The
 | issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 1.000 | | `make perf-groups` | 2b476a3 |
 | the same, one-row masks | 0.9 | | 0.961, 0.958, 0.958, 0.958 | | `make perf-groups` | 2b476a3 |
 | the same, scattered masks | 0.9 | | 0.951, 0.945, 0.947, 0.947 | | `make perf-groups` | 2b476a3 |
+| issue rate at 8 warps, 4 banks and 4 collectors, full, one-row and scattered masks | 0.9 | 0.998, 0.948, 0.997 | 0.998, 0.948, 0.915 | | `make sweep` (`eight_warps`) | b21c14f |
 | issue rate with two banks per lane, full and one-row masks | none (two single-port banks bound it at 0.67) | 0.656 and 0.619 | | | `make sweep` (`two_banks`) | 43b5452 |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) | |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) | |
-| line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 99.7 % (441 of 442) | | | `make coverage` | |
+| line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 100 % (435 of 435) | | | `make coverage` | |
 | branch coverage of the RTL, both builds merged | 90 % | 100 % (485 of 485) | | | `make coverage` | |
 | test-plan cover points hit, both builds merged | all | 29 of 29 | | | `make coverage` | |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
@@ -170,10 +171,15 @@ parameters of every unit and of `gzws_top`, and the top checks them at
 elaboration. Yosys equivalence checks of the scheduler (builds R and C) and
 of the writeback unit (build R), a comparison of the flattened netlists of the
 top after the operand block's conversion, and the top-level runs compared
-before and after each conversion found no change in the logic. `make equiv`
-then proved the whole top of commit b21c14f equivalent to that of commit
-2b476a3 for builds R and C at the layout sizes, with the RAM model as a black
-box (`doc/verification.rst`).
+before and after each conversion found no change in the logic.
+The bank sizes then moved into `rtl/gzws_bank_sizes.svh` and the bank
+mapping header was split in two. For both builds, the whole top read into
+Yosys with `read_slang` and processed with `proc` and `opt_clean` before and
+after that change had the same cell counts by type and width, the same
+memories and the same public wires, and `make test` passed. `make equiv`
+proved the whole top of commit b21c14f, before that change, equivalent to
+that of commit 2b476a3 for builds R and C at the layout sizes, with the RAM
+model as a black box (`doc/verification.rst`).
 Variant C has not been laid out, so it is not part of a release.
 
 ## Known issues
@@ -183,12 +189,11 @@ Variant C has not been laid out, so it is not part of a release.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` takes 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores), above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it: 2,300 s of the test stage is nine builds and 2,147 s of the mutants stage is rebuilds, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again (371 s each). Precompiled headers, which would save the parsing of the runtime headers in each of about 80 generated files per build, have not been tried with the compiler cache.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `eight_rows` and `eight_warps`, which passed, except that at `eight_warps` the three rate kernels launch 16 warps, more than the point's 8 resident warps, so the issue rate at 8 warps is not measured (known failures). `max`, `two_banks` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
+- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `eight_rows` and `eight_warps`, which passed. `max`, `two_banks` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
 - The package `gzws_pkg` still declares the sizes, set by defines in the file lists, as the defaults of `gzws_top`'s parameters and of the testbenches, formal harnesses, layout sizes and sweep points, although no unit reads them. `make sweep` selects a point by these defines.
-- The one line point of `make coverage` not hit is `bank_address` of `rtl/gzws_banks.svh` in the writeback unit, which includes the header and uses only `bank_of`. The coverage table lists the `.sv` files only, so the header counts in the total alone.
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
