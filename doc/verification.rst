@@ -1881,6 +1881,24 @@ and the result.
      - 353 s
      - 1.5 GB
    * - R
+     - layout
+     - d43344b against 2b476a3
+     - equivalent
+     - 1294
+     - 2
+     - 190 s
+     - 352 s
+     - 1.3 GB
+   * - C
+     - layout
+     - d43344b against 2b476a3
+     - equivalent
+     - 1329
+     - 2
+     - 193 s
+     - 359 s
+     - 1.4 GB
+   * - R
      - full
      - b21c14f against 2b476a3
      - not done, stopped after 700 s with 191 partitions proved and none
@@ -1918,7 +1936,8 @@ and the result.
      - 361 s
      - 1.5 GB
 
-The runs were made on an 8-core machine shared with other runs. The peak
+The runs were made on an 8-core machine shared with other runs, and the two
+runs on commit d43344b ran at the same time. The peak
 memory is the largest sum of the resident memory of all processes of a run,
 sampled every 2 s outside the target. At the layout sizes every partition was
 proved by the SAT step. Commit 4794175 takes every size from parameters and
