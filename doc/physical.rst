@@ -5,9 +5,10 @@ The block is synthesized and laid out with the stock OpenROAD flow scripts on
 the ASAP7 platform. Every flow target takes the same configuration
 (``syn/config.mk``) and constraints (``syn/constraint.sdc``), reads the design
 through read_slang, and uses the register-bank and stack macros of the
-platform. The shipped builds are synthesized and timed at full size. Variant R
-is laid out at reduced sizes, whole or unit by unit, because its full-size
-netlist of about 400,000 cells is too large to route in a practical time.
+platform. The shipped builds are synthesized and timed at full size. Both
+variants are laid out at reduced sizes, whole or unit by unit, because a
+full-size netlist of 400,000 to 600,000 cells is too large to route in a
+practical time.
 
 Flow targets
 ------------
@@ -209,6 +210,46 @@ The run went through global route, was stopped, and was started again from
 the global-route database, which ``make pnr`` takes up as it stands. The times
 are those of the steps alone, on a machine shared with simulation runs.
 
+.. list-table:: Whole top of build C at the layout sizes (``make pnr BUILD=c``, RTL of commit b21c14f)
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - result of ``syn/check_reports.sh pnr``
+     - passed
+     -
+   * - cells, macros and area after synthesis
+     - 59,295, 11, 11,989.6 µm²
+     -
+   * - cells and area after layout, fill cells left out
+     - 60,855, 12,421.9 µm²
+     -
+   * - worst setup slack after global route
+     - +453.3 ps
+     -
+   * - routed nets and router DRC violations after detailed routing
+     - 61,358 of 61,358, 0
+     -
+   * - worst setup and hold slack after detailed routing
+     - +496.7 ps, +24.5 ps
+     - +1514.2 ps, +31.2 ps
+   * - run time of the steps from floorplan to the final report, global route and detailed route, 8 threads
+     - 2 h 36 min, 24 min, 72 min
+     -
+   * - peak memory of the detailed router
+     - 20.5 GB
+     -
+
+The detailed router's iterations ended with 17,025, 2,250, 1,753, 55, 2, 2 and
+0 violations. The run was stopped once after placement and started again from
+the placement database. At commit b21c14f the layout flow read build C's own
+defines ahead of the layout sizes, and slang keeps the first definition of a
+macro, so the package constants gave the top's operand read list the length of
+8 collectors while every unit took its 2 collectors from the top parameters.
+The list was then 24 entries long where the operand block drives and the
+scoreboard reads 6. The later RTL sizes the list from the parameter.
+
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
@@ -228,7 +269,11 @@ the same edge. Icarus keeps the library's own cell models.
 
 On the final netlist of the layout of commit 2b476a3 the kernel passed (3,617
 memory words compared), and in Icarus every control output was known 25
-cycles after reset.
+cycles after reset. On the final netlist of the build C layout of commit
+b21c14f, checked by ``make gate BUILD=c`` of commit b56add8 with
+``GATE_RESULTS`` set to that layout's results, the kernel passed at cycle
+24,168 (3,617 memory words compared) and every control output was known 25
+cycles after reset. The build and both runs took 3 min 48 s.
 
 Cells by unit
 -------------

@@ -1071,7 +1071,9 @@ the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
 into headers and keep one warning out of synthesis. The ``lint`` run of every
 point has been made, and every test of ``min``, ``one_row``,
 ``sixteen_rows``, ``odd_sizes``, ``two_banks``, ``eight_rows`` and
-``eight_warps``. ``max`` and ``wide_lanes`` have not been built on this RTL.
+``eight_warps``, and of ``max`` and ``wide_lanes`` on commit b21c14f, before
+the size defines were removed. The points have not all been run on one
+commit.
 The issue rates are those of ``perf_issue_full``, ``perf_issue_row``,
 ``perf_collect_latency`` and, at ``eight_warps``, ``perf_issue_scattered``, in
 that order.
@@ -1082,8 +1084,8 @@ that order.
    Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
    ``min``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
    ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
-   ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``max``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
    ``one_row``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``one_row``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
@@ -1092,8 +1094,8 @@ that order.
    ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
    ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``wide_lanes``, R, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``wide_lanes``, C, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
    ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, 9f71b7f
    ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, 9f71b7f
 
@@ -2097,6 +2099,24 @@ and the result.
      - 276 s
      - 361 s
      - 1.5 GB
+   * - C
+     - layout
+     - b56add8 against b21c14f
+     - equivalent
+     - 1329
+     - 2
+     - 255 s
+     - 338 s
+     -
+   * - C
+     - layout
+     - b56add8 against b21c14f as its layout flow read it
+     - equivalent
+     -
+     - 2
+     - about 5 min
+     -
+     -
 
 The runs were made on an 8-core machine shared with other runs, and the two
 runs on commit d43344b ran at the same time. The peak
@@ -2105,6 +2125,15 @@ sampled every 2 s outside the target. At the layout sizes every partition was
 proved by the SAT step. Commit 4794175 takes every size from parameters and
 has no size defines left in the package, so its run was made in a copy of
 that tree with this target added.
+
+Commit b21c14f is the RTL of the build C layout. The second run against it
+was made by hand, outside the target, with the same eqy file: the reference
+was read as the layout flow of that commit read it, with build C's own
+defines ahead of the layout sizes and with the flow's parameters of
+``gzws_top``. slang then gives the reference's package 8 collectors, so its
+top holds an operand read list of 24 entries where the units drive and read 6,
+and the run shows that the current top is equivalent to that laid-out top. No
+net of either side was left unmatched.
 
 The full-size run of build R was stopped by hand. It had spent 90 s reading,
 45 s combining and 185 s partitioning the designs, each of which holds about

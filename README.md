@@ -100,8 +100,8 @@ run is missing, or when an RTL file or header with points has no row in its tabl
 and `make gate`, which use the OpenROAD flow, and `make equiv`, which proves
 with eqy that the whole top is equivalent to that of a reference commit
 (`doc/verification.rst`). `make synth` synthesizes both
-builds at full size. `make pnr` lays out the whole top of variant R at the
-reduced sizes of `GZWS_PARAMS_layout` in `rtl/gzws_params.mk` (4 warps of 32
+builds at full size. `make pnr` lays out the whole top of variant R
+(`BUILD=c` for variant C) at the reduced sizes of `GZWS_PARAMS_layout` in `rtl/gzws_params.mk` (4 warps of 32
 threads on 2 lanes, 2 banks per lane, 2 collectors, 16 registers and a stack
 of 8), or its units
 one by one with `PNR_UNITS=units`, as described in `doc/physical.rst`.
@@ -141,8 +141,8 @@ the test lists, and a kernel that misses a target it sets fails. The
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
 | mutants of the 49 rows, every row not gone killed or resolved | at most two waived | 40 killed, 2 proved equivalent by eqy (M026, M028), 1 waived (M046), 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
-| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
-| kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
+| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` (`doc/physical.rst`) | 2b476a3 (R), b21c14f (C) |
+| kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` | 2b476a3 (R), b21c14f (C) |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
 | whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | d43344b |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1442 s and 7,750 s in all: test 840 s (3652 s), then coverage 7 s (7 s) and mutants 595 s (2540 s), and beside them lint 78 s (21 s), elab 687 s (447 s) and formal 1196 s (1083 s), on a machine shared with other jobs; 1229 s and 7,560 s on commit 37f61a0 with less load (`doc/verification.rst`, CI) | | | `.ci/run` | |
@@ -194,19 +194,36 @@ memories and the same public wires, and `make test` passed. `make equiv`
 proved the whole top of commit b21c14f, before that change, and of commit
 d43344b, after it, equivalent to that of commit 2b476a3 for builds R and C at
 the layout sizes, with the RAM model as a black box (`doc/verification.rst`).
-Variant C has not been laid out, so it is not part of a release.
+
+Release 2.0 adds variant C (build C), on the RTL of commit b21c14f, whose
+whole-top layout at the layout sizes passed `make pnr BUILD=c` (61,358 of
+61,358 nets routed, no router DRC violation, setup and hold slack +496.7 and
++24.5 ps at the slow corner and +1514.2 and +31.2 ps at the fast corner) and
+whose final netlist passed `make gate BUILD=c` (`doc/physical.rst`). Its
+figures are those of the table above, and its known issues those listed
+below. Since commit b21c14f the RTL has changed in the bank-size headers and
+in the removal of the size defines, as described above. `make equiv` proved
+the whole top of build C at the layout sizes on commit b56add8 equivalent to
+that of commit b21c14f, and a run of the same check by hand, with the
+reference read as its layout flow read it, proved it equivalent to the
+laid-out top as well (`doc/verification.rst`, Equivalence with the release
+RTL).
 
 ## Known issues
 
-- Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
+- `make synth` has not been run on build C since commit b2046d9. A run on commit 4b32855 was ended by the out-of-memory killer while the detailed router of the build C layout held 20 GB of the machine's 23 GB.
 - `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` took 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores) before the testbench builds read precompiled headers, above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again. With the precompiled headers and ccache in depend mode, the nine builds of the test stage took 1,345 s instead of 1,954 s and the builds of four sample mutants 260 s instead of 437 s, and the three scheduler cover tasks now use boolector, which is faster than yices on them (`doc/verification.rst`, Build and proof time). No whole `.ci/run` has been made since, so the target is not yet shown to be met.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `two_banks`, `eight_rows` and `eight_warps`, which passed except the three rate kernels at `two_banks`. `max` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. At `two_banks` the rate kernels miss the kernels' issue-rate check of 0.9 on both builds, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only, and the runs are known failures. SM3 runs at the shipped builds only.
+- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `two_banks`, `eight_rows` and `eight_warps`, which passed except the three rate kernels at `two_banks`. `max` (23 runs per variant) and `wide_lanes` (22) passed in full on commit b21c14f, before the size defines were removed. The points have not all been run on one commit. Since that removal the `lint` runs of every point and the tests of `min` have run and passed, and no other point has run. At `two_banks` the rate kernels miss the kernels' issue-rate check of 0.9 on both builds, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only, and the runs are known failures. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
+- Build C's parameter values are written twice, in `BUILD_C` of `gzws_pkg` and in `GZWS_PARAMS_c` of `rtl/gzws_params.mk`, and `syn/config.mk` repeats build R's values for a unit laid out alone. No check compares them.
+- A test listed in `dv/tests/known_failing.list` counts as a known failure whatever makes it fail, so a listed run that fails for another reason, such as a data mismatch, is not reported as failed.
+- `scripts/sim_build.sh` leaves the mark of the previous successful build in place while it builds again, so a run started outside make during a rebuild uses the old binary. Make waits for the build, so `make test` is not affected.
+- A run stopped by an assertion ends without its end-of-run figures and without coverage data, because Verilator exits before the final blocks.
