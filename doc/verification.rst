@@ -130,6 +130,30 @@ warp exited with sub-warps still in flight.
 Slots are assigned by the block. The testbench maps a slot to a launch at the
 START command, in launch order.
 
+End of a run
+~~~~~~~~~~~~
+
+After the testbench has printed ``PASS`` or ``FAIL:``, the probes print their
+figures and make the checks that the kernel asks for in their final blocks.
+Every figure is printed and every check is made whatever failed first. A
+failed probe check prints a line ``ERROR at the end of the run:`` with the
+check and its figure after its ``FIGURE`` line. The testbench's own checks at
+the end of a kernel (``SUBWARPS``, the dispatched count, the issue-rate and
+slot-use targets, ``min_dispatch_after_stop`` and the repeated records) print
+an ``ERROR`` line each, also when the run has already printed the 20 error
+lines that the log allows. A run in which the test or a check failed ends with
+``%Fatal: ... test NAME seed N failed`` and a non-zero exit status, so a
+failing run names every failed check, one line each.
+
+Every testbench and probe with a final block counts itself in the package
+``gzws_run_end_pkg`` when the run starts and closes there at the end of its
+final block, and only the last to close calls ``$fatal``. Because ``$fatal``
+exits at once, a call from an earlier final block, or from the testbench
+before its ``$finish``, would keep the final blocks still to run from
+printing. The operand unit testbench, whose collectors carry the same probe,
+ends its runs in the same way. A probe added with a final block must take
+part as well.
+
 Kernel format
 -------------
 
@@ -378,7 +402,8 @@ Tests
 
 A test is selected by ``+test=NAME`` and seeded by ``+seed=N``, which feeds every
 random choice in the testbench. Every test ends with the line ``PASS``, or with
-``FAIL:`` and the first error and a non-zero exit status.
+``FAIL:`` and the first error, and the run then ends as described in
+`End of a run`_.
 
 .. list-table::
    :header-rows: 1
@@ -652,10 +677,11 @@ below. Each kernel keeps its own masks, loads, loop counts and figures.
 
 ``perf_issue_row`` runs its own stream of the same kind on other registers,
 and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
-destination removed. ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, and the kernels that include them, follow
-``perf_warps.s`` with ``.resident_warps 16``, so they launch 16 warps at the
-shipped builds and as many as the build holds at a sweep point with fewer.
+destination removed. ``perf_issue_full``, ``perf_issue_row``,
+``perf_issue_scattered`` and ``perf_collect_latency``, and the kernels that
+include them, follow ``perf_warps.s`` with ``.resident_warps 16``, so they
+launch 16 warps at the shipped builds and as many as the build holds at a
+sweep point with fewer.
 
 Corner cases and reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -946,10 +972,13 @@ relative to it (``+root=DIR`` changes that):
    build/tb_r/Vtb_gzws_top +test=kernel +kernel=dv/tests/cases/sm3_hash.s +seed=31
    build/tb_r/Vtb_gzws_top +test=err_no_entry +seed=1
 
-A bound assertion that fails stops the simulation, and the test then prints
-``FAIL: simulation stopped before the test ended``. For diagnosis only, the
-plusarg ``+assert_off`` turns the bound assertions off so that the model checks
-can run on. No listed test uses it.
+A bound assertion that fails ends the run at once with a non-zero exit
+status, because Verilator stops at the first assertion error. Neither the
+test's last line nor the end-of-run figures are then printed. A run whose
+events run out before the test ends prints
+``FAIL: simulation stopped before the test ended`` and fails. For diagnosis
+only, the plusarg ``+assert_off`` turns the bound assertions off so that the
+model checks can run on. No listed test uses it.
 
 The testbench takes every size, the variant and the wait limits from the
 parameters of ``tb_gzws_top``, which are named as the parameter table of
@@ -1021,27 +1050,33 @@ of 64 or more threads also run ``loop_divergent_exit`` (seed 11) and
 ``if_else`` (seed 7), and those of them with eight or more warps
 ``random_mixed`` (seed 23), because these kernels name ``r60`` to ``r63``,
 launch 64-thread warps, and ``random_mixed`` puts its eight launches in one
-workgroup. ``two_banks`` and ``eight_warps`` also run ``perf_issue_full``
-(seed 28) and ``perf_issue_row`` (seed 29), and ``eight_warps``
-``perf_issue_scattered`` (seed 32), and the target prints their issue rates.
-The specification's issue-rate target applies at ``eight_warps`` only, the one
-point with eight or more warps, four banks and four collectors that has the
-64 registers these kernels name (``one_row`` has 32). At ``two_banks`` a
-two-source stream needs three accesses on two single-port banks, which bounds
-its rate at 0.67, so the kernels' 0.9 check is a known failure there.
+workgroup. ``two_banks`` and ``eight_warps`` also run the rate set,
+``perf_issue_full`` (seed 28), ``perf_issue_row`` (seed 29) and
+``perf_collect_latency`` (seed 33), and ``eight_warps`` runs
+``perf_issue_scattered`` (seed 32) as well. The target prints their issue
+rates. The specification's issue-rate and collect-latency targets apply at
+``eight_warps`` only, the one point with eight or more warps, four banks and
+four collectors that has the 64 registers these kernels name (``one_row`` has
+32). At ``two_banks`` a two-source stream needs three accesses on two
+single-port banks, which bounds its rate at 0.67 (0.8 for
+``perf_collect_latency``, in which half of the instructions write), so the
+kernels' 0.9 check is a known failure there.
 ``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
 The table gives the sweep as measured on the RTL of the commit in its last
-column. Commits 2b2e09f and 5911a91 differ in the parameter form only. The
-``lint`` run of every point has been made, and every test of ``min``,
-``one_row``, ``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and
-``eight_warps``. The other points have not been built on this RTL. The issue
-rates are those of ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, in that order. The last rate figures measured at
-``two_banks`` are those of build R (0.656 at full masks and 0.619 at one-row
-masks, RTL of commit 43b5452).
+column. Commits 2b2e09f and 5911a91 differ in the parameter form only, and
+the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
+into headers and keep one warning out of synthesis. The ``lint`` run of every
+point has been made, and every test of ``min``, ``one_row``,
+``sixteen_rows``, ``odd_sizes``, ``two_banks``, ``eight_rows`` and
+``eight_warps``, and of ``max`` and ``wide_lanes`` on commit b21c14f, before
+the size defines were removed. The points have not all been run on one
+commit.
+The issue rates are those of ``perf_issue_full``, ``perf_issue_row``,
+``perf_collect_latency`` and, at ``eight_warps``, ``perf_issue_scattered``, in
+that order.
 
 .. csv-table:: Sweep results (passed, failed and known failing runs)
    :header-rows: 1
@@ -1049,27 +1084,39 @@ masks, RTL of commit 43b5452).
    Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
    ``min``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
    ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
-   ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``max``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
    ``one_row``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``one_row``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
+   ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 26, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, b21c14f
-   ``eight_warps``, C, 26, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, b21c14f
+   ``wide_lanes``, R, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``wide_lanes``, C, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, 9f71b7f
+   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, 9f71b7f
+
+At ``two_banks`` every run outside the rate set passed on both variants, and
+the three rate kernels are known failures with the same figures on both. They
+miss the kernels' issue-rate check of 0.9, as the bank count requires.
+``perf_issue_row`` also misses its 99th-percentile check of 6 with 9, and
+``perf_collect_latency``, with writing records in 40 % of the cycles, misses
+its median check of 2 with 4 (99th percentile 6). ``perf_issue_full`` gives a
+median of 5 and a 99th percentile of 6, at its check. The specification sets
+none of these limits at two banks.
 
 The rate kernels launch as many warps as the build holds, up to 16, so at
 ``eight_warps`` they run on 8 warps, 4 banks and 4 collectors, the smallest
-configuration at which the specification states the issue-rate target. Every
-run met 0.9. The table below gives the runs of ``make sweep`` at the seeds of
-``dv/tests/sweep.list``, and the lowest and highest issue rate of each kernel
-on seeds 32 to 41, run on the point's binaries with
+configuration at which the specification states the issue-rate and
+collect-latency targets. Every run met 0.9, and ``perf_collect_latency``, with
+writing records taken in 52 % of the cycles, met the collect-latency target
+(median 2, 99th percentile 6) with 1 and 4 on both variants. The table below
+gives the runs of ``make sweep`` at the seeds of ``dv/tests/sweep.list``, and
+the lowest and highest issue rate of each kernel on seeds 32 to 41, run on the
+point's binaries with
 ``scripts/run_test.sh KEY kernel/KERNEL build/sim/top-VARIANT-sweep-eight_warps SEED``.
 The collect-latency median and 99th percentile were the same on every seed of
 a kernel and variant. Full and one-row masks give the same figures on both
@@ -1080,16 +1127,18 @@ banks. The median of 3 cycles of the scattered masks on variant C is
 measured at full writeback load, and the specification's median of 2 applies
 at half load.
 
-.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit b21c14f)
+.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit 9f71b7f)
    :header-rows: 1
 
    Kernel, Variant, Seed, Issue rate, Collect-latency median, 99th percentile, Issue rate on seeds 32 to 41
    ``perf_issue_full``, R, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, R, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, R, 32, 0.9967, 1, 3, 0.9961 to 0.9967
+   ``perf_collect_latency``, R, 33, 0.9977, 1, 4, 0.9973 to 0.9982
    ``perf_issue_full``, C, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, C, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, C, 32, 0.9153, 3, 5, 0.9056 to 0.9211
+   ``perf_collect_latency``, C, 33, 0.9977, 1, 4, 0.9973 to 0.9982
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
@@ -1279,7 +1328,7 @@ run that hangs, as a mutant can make it. ``perf_issue_full`` (and
 ``perf_seeds_full``, which includes it) sets it to 65,000 cycles. The stream
 ends at cycle 32,727 on build C (``make build/test/perf_issue_full-c.result``),
 and at the issue rate of the ``two_banks`` sweep point, the lowest that any
-target measures, it would take about 50,000 cycles.
+target measures, it ends at cycle 49,783 (``make sweep``, ``two_banks``).
 
 Build and proof time
 ~~~~~~~~~~~~~~~~~~~~
@@ -1959,6 +2008,202 @@ kernel is run with
 warp at its first SFU instruction, and the longest wait of the run reached
 2376 cycles. Unchanged, the kernel passed with a longest wait of 117 cycles on
 build R and 118 on build C.
+
+Equivalence with the release RTL
+--------------------------------
+
+``make equiv`` proves with eqy that the whole ``gzws_top`` of the current RTL
+is equivalent to the ``gzws_top`` of a reference commit. The reference is
+``EQUIV_REF``, by default commit 2b476a3, the RTL of release 1.0, in which the
+sizes and the variant are set by defines. ``BUILD`` (``r`` or ``c``) selects
+the build and ``EQUIV_SIZE`` the sizes: ``layout`` for those of
+``syn/gzws_layout.f`` and ``full`` for the shipped ones. The target runs
+outside CI and keeps its files in ``build/equiv/BUILD-SIZE``.
+
+The ``rtl`` and ``syn`` folders of the reference are exported there with
+``git archive``. The reference is read with the defines of its own
+``syn/gzws_layout.f`` (at the layout sizes) and of its build's file list
+(``rtl/gzws_r.f`` or ``rtl/gzws_c.f``), so it must be a commit whose sizes are
+still set by these defines, such as 2b476a3 or d43344b. The
+current RTL is read with its build's file list less the ``+define+`` lines,
+and every size, the variant and the wait limits are given as parameters of
+``gzws_top``, the ``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the
+layout flow. The package defaults of the current RTL are then those of the
+full size, so a unit that still took a size from ``gzws_pkg`` would fail the
+check at the layout sizes. slang keeps the first definition of a macro, so the
+layout sizes are placed ahead of the build's own defines. Note that the layout
+flow of the reference commit passed them in the other order, so a layout of
+build C at that commit would have been elaborated with 8 collectors, not the 2
+of ``syn/gzws_layout.f``. The current flow takes the collector count from the
+top parameter, which is 2. Variant C was not laid out at the reference commit.
+
+Both sides are read by ``read_slang`` with the hierarchy kept, as the layout
+flow reads them, and are then flattened. The RAM model ``gzws_ram_1rw`` is a
+black box on both sides. Every instance (the register banks and the stack RAM)
+is emptied and removed by ``expose -evert``, which turns its inputs (clock,
+enable, write, address and write data) into outputs of the top that are
+compared, and its read data into an input that both sides share. Arrays that
+``read_slang`` infers as memories are mapped to flops. eqy matches nets by name and proves one
+partition per net, with the matched nets that feed a partition equal on both
+sides. A partition is first given to the SAT solver of Yosys (temporal
+induction of at most 5 steps, 20 s), and one not proved in that time to
+``abc pdr``.
+
+The target fails when eqy does not end with PASS, when any partition is not
+proved (failed, undecided or ended by an error), when a port of one top is
+missing from the other, and when a named net of either design has no net of
+the same name in the other. It prints the wall and processor time of the run
+and the result.
+
+.. list-table:: Runs of ``make equiv``
+   :header-rows: 1
+
+   * - Build
+     - Sizes
+     - RTL and reference
+     - Result
+     - Partitions
+     - Jobs
+     - Wall time
+     - Processor time
+     - Peak memory
+   * - R
+     - layout
+     - b21c14f against 2b476a3
+     - equivalent
+     - 1294
+     - 4
+     - 256 s
+     - 383 s
+     - 1.4 GB
+   * - C
+     - layout
+     - b21c14f against 2b476a3
+     - equivalent
+     - 1329
+     - 2
+     - 264 s
+     - 353 s
+     - 1.5 GB
+   * - R
+     - layout
+     - d43344b against 2b476a3
+     - equivalent
+     - 1294
+     - 2
+     - 190 s
+     - 352 s
+     - 1.3 GB
+   * - C
+     - layout
+     - d43344b against 2b476a3
+     - equivalent
+     - 1329
+     - 2
+     - 193 s
+     - 359 s
+     - 1.4 GB
+   * - R
+     - full
+     - b21c14f against 2b476a3
+     - not done, stopped after 700 s with 191 partitions proved and none
+       failed
+     - 2246
+     - 4
+     -
+     -
+     - 3.7 GB
+   * - C
+     - full
+     - b21c14f against 2b476a3
+     - not run
+     -
+     -
+     -
+     -
+     -
+   * - R
+     - layout
+     - 4794175 against d43344b
+     - equivalent
+     - 1294
+     - 2
+     - 300 s
+     - 352 s
+     - 1.6 GB
+   * - C
+     - layout
+     - 4794175 against d43344b
+     - equivalent
+     - 1329
+     - 2
+     - 276 s
+     - 361 s
+     - 1.5 GB
+   * - C
+     - layout
+     - b56add8 against b21c14f
+     - equivalent
+     - 1329
+     - 2
+     - 255 s
+     - 338 s
+     -
+   * - C
+     - layout
+     - b56add8 against b21c14f as its layout flow read it
+     - equivalent
+     -
+     - 2
+     - about 5 min
+     -
+     -
+
+The runs were made on an 8-core machine shared with other runs, and the two
+runs on commit d43344b ran at the same time. The peak
+memory is the largest sum of the resident memory of all processes of a run,
+sampled every 2 s outside the target. At the layout sizes every partition was
+proved by the SAT step. Commit 4794175 takes every size from parameters and
+has no size defines left in the package, so its run was made in a copy of
+that tree with this target added.
+
+Commit b21c14f is the RTL of the build C layout. The second run against it
+was made by hand, outside the target, with the same eqy file: the reference
+was read as the layout flow of that commit read it, with build C's own
+defines ahead of the layout sizes and with the flow's parameters of
+``gzws_top``. slang then gives the reference's package 8 collectors, so its
+top holds an operand read list of 24 entries where the units drive and read 6,
+and the run shows that the current top is equivalent to that laid-out top. No
+net of either side was left unmatched.
+
+The full-size run of build R was stopped by hand. It had spent 90 s reading,
+45 s combining and 185 s partitioning the designs, each of which holds about
+259,000 cells after the arrays are mapped to flops, and in its first 310 s of
+proofs it had proved 191 of the 2246 partitions. The 12 wide partitions
+reached by then (the entries and write data of the dispatch queues, and the
+sub-warp records that the operand block passes to dispatch) had each run the SAT step to its 20 s limit and were waiting for
+``abc pdr``. At that rate the run would have taken more than an hour, and its
+peak memory of 3.7 GB left too little room beside a layout run on the same
+machine. Build C at full size was not run for the same reasons.
+
+Two faults, each applied to a copy of the tree, make the check fail on build
+R at the layout sizes. Row M030 of the mutant table (the scoreboard count
+written for the next warp) fails the partition of
+``u_scoreboard.count_d``. The lowest bit of the bank address inverted at the
+RAM port (``.address (address ^ 1)`` in ``gzws_regfile``) fails the address
+partitions of all four banks, the outputs that ``expose -evert`` made of the
+black-box inputs included.
+
+The check does not cover:
+
+* the RAM model itself and the synthesis RAM wrapper ``syn/gzws_ram_1rw.sv``,
+* the elaboration checks of the current ``gzws_top``, which make no logic, and
+  its range warning, which ``read_slang`` leaves out because it defines
+  ``SYNTHESIS``,
+* bits that the reference leaves undefined, which the eqy miter does not
+  compare,
+* configurations other than those in the table, and the synthesized or laid
+  out netlists.
 
 Limits
 ------

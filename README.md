@@ -64,7 +64,7 @@ plan, proofs and mutants in `doc/verification.rst`, synthesis and layout in
 | `dv/tb/`, `dv/model/` | top-level testbenches (one build, and a build R and a build C instance side by side) and the transaction-level reference model |
 | `dv/elab/` | the two-instance netlist that `make elab` reads |
 | `dv/tests/` | kernels (`cases/`), OpenSSL-generated SM3 fixtures (`fixtures/`) and test lists |
-| `dv/formal/` | SymbiYosys harnesses and their `.sby` files |
+| `dv/formal/` | SymbiYosys harnesses and their `.sby` files, and the eqy file of `make equiv` |
 | `dv/coverage/`, `dv/mutants/` | coverage exclusions, and the mutant table |
 | `syn/` | OpenROAD flow configuration, constraints, the RAM macro wrapper and the report checks |
 | `include/` | C register header |
@@ -97,9 +97,11 @@ with its wall and processor time. `make coverage` fails when a figure is below i
 target, when an exclusion no longer matches its line, when the data of a
 run is missing, or when an RTL file or header with points has no row in its table. `make perf-seeds`, `make perf-groups` and
 `make sweep` run outside CI, and so do `make synth`, `make pnr`, `make cells`
-and `make gate`, which use the OpenROAD flow. `make synth` synthesizes both
-builds at full size. `make pnr` lays out the whole top of variant R at the
-reduced sizes of `GZWS_PARAMS_layout` in `rtl/gzws_params.mk` (4 warps of 32
+and `make gate`, which use the OpenROAD flow, and `make equiv`, which proves
+with eqy that the whole top is equivalent to that of a reference commit
+(`doc/verification.rst`). `make synth` synthesizes both
+builds at full size. `make pnr` lays out the whole top of variant R
+(`BUILD=c` for variant C) at the reduced sizes of `GZWS_PARAMS_layout` in `rtl/gzws_params.mk` (4 warps of 32
 threads on 2 lanes, 2 banks per lane, 2 collectors, 16 registers and a stack
 of 8), or its units
 one by one with `PNR_UNITS=units`, as described in `doc/physical.rst`.
@@ -128,8 +130,9 @@ the test lists, and a kernel that misses a target it sets fails. The
 | issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 1.000 | | `make perf-groups` | 2b476a3 |
 | the same, one-row masks | 0.9 | | 0.961, 0.958, 0.958, 0.958 | | `make perf-groups` | 2b476a3 |
 | the same, scattered masks | 0.9 | | 0.951, 0.945, 0.947, 0.947 | | `make perf-groups` | 2b476a3 |
-| issue rate at 8 warps, 4 banks and 4 collectors, full, one-row and scattered masks | 0.9 | 0.998, 0.948, 0.997 | 0.998, 0.948, 0.915 | | `make sweep` (`eight_warps`) | b21c14f |
-| issue rate with two banks per lane, full and one-row masks | none (two single-port banks bound it at 0.67) | 0.656 and 0.619 | | | `make sweep` (`two_banks`) | 43b5452 |
+| issue rate at 8 warps, 4 banks and 4 collectors, full, one-row and scattered masks | 0.9 | 0.998, 0.948, 0.997 | 0.998, 0.948, 0.915 | | `make sweep` (`eight_warps`) | |
+| collect latency median and 99th percentile at 8 warps, 4 banks and 4 collectors, writing records on about half of the cycles | 2 and 6 | 1 and 4 | 1 and 4 | | `make sweep` (`eight_warps`, `perf_collect_latency`) | |
+| issue rate with two banks per lane, full and one-row masks, and the stream of `perf_collect_latency` | none (two single-port banks bound it at 0.67, and at 0.8 where half of the instructions write) | 0.656, 0.629 and 0.764 | 0.656, 0.629 and 0.764 | | `make sweep` (`two_banks`) | |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) | |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) | |
 | line coverage of the RTL, both builds merged, after 3 listed exclusions | 90 % | 100 % (435 of 435) | | | `make coverage` | |
@@ -138,9 +141,10 @@ the test lists, and a kernel that misses a target it sets fails. The
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
 | mutants of the 49 rows, every row not gone killed or resolved | at most two waived | 40 killed, 2 proved equivalent by eqy (M026, M028), 1 waived (M046), 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
 | full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
-| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | | | `make pnr` (`doc/physical.rst`) | 2b476a3 |
-| kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | | | `make gate` | 2b476a3 |
+| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` (`doc/physical.rst`) | 2b476a3 (R), b21c14f (C) |
+| kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` | 2b476a3 (R), b21c14f (C) |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
+| whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | d43344b |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 3177 s and 4,145 s in all with one job per stage (`CI_JOBS=1`, `FORMAL_JOBS=1`) on a machine shared with other jobs: test 1787 s (1647 s), then coverage 7 s (5 s) and mutants 1383 s (1606 s), and beside them lint 23 s (15 s), elab 353 s (236 s) and formal 743 s (633 s). At 8 jobs and before the precompiled headers, 1229 s and 7,560 s (commit 37f61a0) and 1442 s and 7,750 s (commit 4d69b88) (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
@@ -174,8 +178,7 @@ parameters of every unit and of `gzws_top`, and the top checks them at
 elaboration. Yosys equivalence checks of the scheduler (builds R and C) and
 of the writeback unit (build R), a comparison of the flattened netlists of the
 top after the operand block's conversion, and the top-level runs compared
-before and after each conversion found no change in the logic. No such check
-covers the whole converted top. The size and variant defines were removed
+before and after each conversion found no change in the logic. The size and variant defines were removed
 after that. Every result and figure line of `make test` was the same before
 and after their removal, and so was the synthesized netlist of build R at the
 layout sizes, byte for byte. The removal also corrected the length of the
@@ -187,19 +190,40 @@ The bank sizes then moved into `rtl/gzws_bank_sizes.svh` and the bank
 mapping header was split in two. For both builds, the whole top read into
 Yosys with `read_slang` and processed with `proc` and `opt_clean` before and
 after that change had the same cell counts by type and width, the same
-memories and the same public wires, and `make test` passed.
-Variant C has not been laid out, so it is not part of a release.
+memories and the same public wires, and `make test` passed. `make equiv`
+proved the whole top of commit b21c14f, before that change, and of commit
+d43344b, after it, equivalent to that of commit 2b476a3 for builds R and C at
+the layout sizes, with the RAM model as a black box (`doc/verification.rst`).
+
+Release 2.0 adds variant C (build C), on the RTL of commit b21c14f, whose
+whole-top layout at the layout sizes passed `make pnr BUILD=c` (61,358 of
+61,358 nets routed, no router DRC violation, setup and hold slack +496.7 and
++24.5 ps at the slow corner and +1514.2 and +31.2 ps at the fast corner) and
+whose final netlist passed `make gate BUILD=c` (`doc/physical.rst`). Its
+figures are those of the table above, and its known issues those listed
+below. Since commit b21c14f the RTL has changed in the bank-size headers and
+in the removal of the size defines, as described above. `make equiv` proved
+the whole top of build C at the layout sizes on commit b56add8 equivalent to
+that of commit b21c14f, and a run of the same check by hand, with the
+reference read as its layout flow read it, proved it equivalent to the
+laid-out top as well (`doc/verification.rst`, Equivalence with the release
+RTL).
 
 ## Known issues
 
-- Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
+- `make synth` has not been run on build C since commit b2046d9. A run on commit 4b32855 was ended by the out-of-memory killer while the detailed router of the build C layout held 20 GB of the machine's 23 GB.
+- `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` with one job per stage took 4,145 s of processor time, below the target of 6,000 s, but 3177 s of wall time, above the aim of half an hour. At 8 jobs it took 7,560 to 7,750 s before the testbench builds read precompiled headers, and it has not been run at 8 jobs since. Processor time grows with the processes that share the cores (the unchanged test runs took 498 s at one job per stage against 996 s at 8 jobs), so whether an 8-job run meets the target is not known. The precompiled headers and ccache in depend mode cut the nine builds of the test stage from 1,954 s to 1,345 s and the builds of four sample mutants from 437 s to 260 s, and the three scheduler cover tasks use boolector, which is faster than yices on them (`doc/verification.rst`, Build and proof time).
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `eight_rows` and `eight_warps`, which passed. `max`, `two_banks` and `wide_lanes` have not been built on the current RTL, and `max` has not been run since the scheduler change of DR25, before which every point passed. `perf_issue_row` at `two_banks` on build R missed the kernel's own 99th-percentile check (8 against 6, RTL of commit 43b5452), a limit the specification sets for the shipped builds only, and the rate kernels at `two_banks` are known failures on both builds. SM3 runs at the shipped builds only.
+- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `two_banks`, `eight_rows` and `eight_warps`, which passed except the three rate kernels at `two_banks`. `max` (23 runs per variant) and `wide_lanes` (22) passed in full on commit b21c14f, before the size defines were removed. The points have not all been run on one commit. Since that removal the `lint` runs of every point and the tests of `min` have run and passed, and no other point has run. At `two_banks` the rate kernels miss the kernels' issue-rate check of 0.9 on both builds, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only, and the runs are known failures. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots, whose lines changed since the previous draw, because each next line is taken from the file with the fewest rows. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
+- Build C's parameter values are written twice, in `BUILD_C` of `gzws_pkg` and in `GZWS_PARAMS_c` of `rtl/gzws_params.mk`, and `syn/config.mk` repeats build R's values for a unit laid out alone. No check compares them.
+- A test listed in `dv/tests/known_failing.list` counts as a known failure whatever makes it fail, so a listed run that fails for another reason, such as a data mismatch, is not reported as failed.
+- `scripts/sim_build.sh` leaves the mark of the previous successful build in place while it builds again, so a run started outside make during a rebuild uses the old binary. Make waits for the build, so `make test` is not affected.
+- A run stopped by an assertion ends without its end-of-run figures and without coverage data, because Verilator exits before the final blocks.
