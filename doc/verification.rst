@@ -1317,11 +1317,13 @@ was made in a fresh clone with an empty ``HOME`` and with ``CI_JOBS=1`` and
 In the test stage the nine builds took 1,105 s and the 144 runs 498 s. In the
 mutants stage the builds took 1,222 s and the test runs 126 s, and M007 and
 M028, which compile the top-level testbench afresh, took 176 s and 165 s to
-build. The test runs execute the same code as in the 8-job run above and took
-half of its 996 s, so fewer processes sharing the cores account for part of
-the drop. This run therefore shows the processor time at one job per stage,
-and `Build and proof time`_ gives the saving of each change. No run at 8 jobs
-has been made since.
+build. The test runs took half of the 996 s of the 8-job run above, although
+the precompiled headers leave the code that they execute as it was. Fewer
+processes sharing the cores account for much of that drop, with the changes
+of the RTL and testbench between the two commits, which were not measured
+apart. This run therefore shows the processor time at one job per stage, and
+`Build and proof time`_ gives the saving of each change. No run at 8 jobs has
+been made since.
 
 A kernel's ``.max_cycles`` sets the testbench's cycle watchdog, which ends a
 run that hangs, as a mutant can make it. ``perf_issue_full`` (and
