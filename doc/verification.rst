@@ -1322,8 +1322,41 @@ the precompiled headers leave the code that they execute as it was. Fewer
 processes sharing the cores account for much of that drop, with the changes
 of the RTL and testbench between the two commits, which were not measured
 apart. This run therefore shows the processor time at one job per stage, and
-`Build and proof time`_ gives the saving of each change. No run at 8 jobs has
-been made since.
+`Build and proof time`_ gives the saving of each change.
+
+A clean ``.ci/run`` of commit b56add8 on 8 jobs, in a fresh clone with an
+empty ``HOME``, on the same machine while a synthesis and a sweep ran beside
+it at low priority, passed every stage in 1828 s of wall time and 5,320 s of
+processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Processor time
+   * - ``make lint``
+     - 180 s
+     - 20 s
+   * - ``make elab``
+     - 861 s
+     - 282 s
+   * - ``make formal``
+     - 1770 s
+     - 837 s
+   * - ``make test`` (144 runs, 4 known failures)
+     - 910 s
+     - 1933 s
+   * - ``make coverage``
+     - 9 s
+     - 5 s
+   * - ``make mutants`` (43 rows run)
+     - 909 s
+     - 2243 s
+
+The mutants stage ended with 40 rows killed, 2 proved equivalent, 1 waived,
+none surviving and 6 gone. The lint stage starts together with the
+builds of the elab, formal and test stages, which lengthens its wall time.
 
 A kernel's ``.max_cycles`` sets the testbench's cycle watchdog, which ends a
 run that hangs, as a mutant can make it. ``perf_issue_full`` (and

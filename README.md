@@ -145,7 +145,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` | 2b476a3 (R), b21c14f (C) |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
 | whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | d43344b |
-| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 3177 s and 4,145 s in all with one job per stage (`CI_JOBS=1`, `FORMAL_JOBS=1`) on a machine shared with other jobs: test 1787 s (1647 s), then coverage 7 s (5 s) and mutants 1383 s (1606 s), and beside them lint 23 s (15 s), elab 353 s (236 s) and formal 743 s (633 s). At 8 jobs and before the precompiled headers, 1229 s and 7,560 s (commit 37f61a0) and 1442 s and 7,750 s (commit 4d69b88) (`doc/verification.rst`, CI) | | | `.ci/run` | |
+| CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1828 s and 5,320 s in all on commit b56add8, on a machine shared with other jobs: test 910 s (1933 s), then coverage 9 s (5 s) and mutants 909 s (2243 s), and beside them lint 180 s (20 s), elab 861 s (282 s) and formal 1770 s (837 s). Before the precompiled headers, 1229 s and 7,560 s (commit 37f61a0) (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
 of each stream over the seeds run, on the RTL of commit 2b476a3.
@@ -214,7 +214,7 @@ RTL).
 - `make synth` has not been run on build C since commit b2046d9. A run on commit 4b32855 was ended by the out-of-memory killer while the detailed router of the build C layout held 20 GB of the machine's 23 GB.
 - `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
-- A clean `.ci/run` with one job per stage took 4,145 s of processor time, below the target of 6,000 s, but 3177 s of wall time, above the aim of half an hour. At 8 jobs it took 7,560 to 7,750 s before the testbench builds read precompiled headers, and it has not been run at 8 jobs since. Processor time grows with the processes that share the cores (the test runs, which the precompiled headers do not change, took 498 s at one job per stage against 996 s at 8 jobs on commit 37f61a0), so whether an 8-job run meets the target is not known. The precompiled headers and ccache in depend mode cut the nine builds of the test stage from 1,954 s to 1,345 s and the builds of four sample mutants from 437 s to 260 s, and the three scheduler cover tasks use boolector, which is faster than yices on them (`doc/verification.rst`, Build and proof time).
+- A clean `.ci/run` on 8 jobs took 1828 s of wall time on commit b56add8, slightly above the aim of half an hour, on a machine that also ran a synthesis and a parameter sweep at low priority. Its 5,320 s of processor time meets the target of 6,000 s, with 680 s to spare, so a later addition to CI can exceed it. Most of the wall time is the formal stage (1770 s beside the test and mutant stages).
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
 - `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `two_banks`, `eight_rows` and `eight_warps`, which passed except the three rate kernels at `two_banks`. `max` (23 runs per variant) and `wide_lanes` (22) passed in full on commit b21c14f, before the size defines were removed. The points have not all been run on one commit. Since that removal the `lint` runs of every point and the tests of `min` have run and passed, and no other point has run. At `two_banks` the rate kernels miss the kernels' issue-rate check of 0.9 on both builds, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only, and the runs are known failures. SM3 runs at the shipped builds only.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
