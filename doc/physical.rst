@@ -158,19 +158,21 @@ Synthesis
      - +914.6 ps
      - commit 2b476a3
    * - C
-     - 603,785
-     - 166,432 µm²
+     - 605,205
+     - 166,664 µm²
      - 260
-     - +943.0 ps
-     - commit b2046d9
+     - +820.7 ps
+     - commit 4b32855
 
 In build R the worst setup path runs from a collector's pending-read register
 through the bank arbitration to the address pins of a register-bank macro. In
-build C it ran from the scheduler's credit or reservation registers through
-the credit check and the pick into the credit counters. Technology mapping takes about 35 minutes for build R and 85 for
-build C on an idle machine. Build C has not been synthesized since commit
-b2046d9, before the scheduler's two-level pick, the held fetch credits and the
-lane-by-lane launch writes.
+build C at commit b2046d9 it ran from the scheduler's credit or reservation
+registers through the credit check and the pick into the credit counters. The
+run of build C on commit 4b32855 spent 52 minutes in Yosys and ABC, on a machine shared with
+simulation runs and ended with hold slack of +7.2 ps (slow corner) and +2.3 ps
+(fast corner) before placement and setup slack of +1508.0 ps at the fast
+corner. Technology mapping takes about 35 minutes for build R on an idle
+machine. Build R has not been synthesized at full size since commit 2b476a3.
 
 Whole-top layout
 ----------------

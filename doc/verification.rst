@@ -1065,15 +1065,10 @@ kernels' 0.9 check is a known failure there.
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
-The table gives the sweep as measured on the RTL of the commit in its last
-column. Commits 2b2e09f and 5911a91 differ in the parameter form only, and
-the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
-into headers and keep one warning out of synthesis. The ``lint`` run of every
-point has been made, and every test of ``min``, ``one_row``,
-``sixteen_rows``, ``odd_sizes``, ``two_banks``, ``eight_rows`` and
-``eight_warps``, and of ``max`` and ``wide_lanes`` on commit b21c14f, before
-the size defines were removed. The points have not all been run on one
-commit.
+The table gives one run of ``make sweep`` with ``SWEEP_JOBS=3`` on commit
+b56add8, in which every point and variant was built and every test run. It
+took 26 min 38 s of wall time and 56 min of processor time, and ended with 16
+of 16 builds passing, 359 runs passed, none failed and 6 known failures.
 The issue rates are those of ``perf_issue_full``, ``perf_issue_row``,
 ``perf_collect_latency`` and, at ``eight_warps``, ``perf_issue_scattered``, in
 that order.
@@ -1082,22 +1077,22 @@ that order.
    :header-rows: 1
 
    Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
-   ``min``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
-   ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
-   ``max``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
-   ``max``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
-   ``one_row``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``one_row``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
-   ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
-   ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``wide_lanes``, R, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
-   ``wide_lanes``, C, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
-   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, 9f71b7f
-   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, 9f71b7f
+   ``min``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``max``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``max``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``one_row``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``one_row``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, b56add8
+   ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, b56add8
+   ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``wide_lanes``, R, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``wide_lanes``, C, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b56add8
+   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, b56add8
+   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, b56add8
 
 At ``two_banks`` every run outside the rate set passed on both variants, and
 the three rate kernels are known failures with the same figures on both. They

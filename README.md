@@ -140,7 +140,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | test-plan cover points hit, both builds merged | all | 29 of 29 | | | `make coverage` | |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed | | | `make formal` | |
 | mutants of the 49 rows, every row not gone killed or resolved | at most two waived | 40 killed, 2 proved equivalent by eqy (M026, M028), 1 waived (M046), 6 gone (M012, M022 to M025, M033) | | | `make mutants` | |
-| full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met | met | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), b2046d9 (C) |
+| full-size synthesis at 400 MHz, setup slack at the slow corner | not negative | met (+914.6 ps) | met (+820.7 ps) | | `make synth` (`doc/physical.rst`) | 2b476a3 (R), 4b32855 (C) |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` (`doc/physical.rst`) | 2b476a3 (R), b21c14f (C) |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` | 2b476a3 (R), b21c14f (C) |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
@@ -211,12 +211,12 @@ RTL).
 
 ## Known issues
 
-- `make synth` has not been run on build C since commit b2046d9. A run on commit 4b32855 was ended by the out-of-memory killer while the detailed router of the build C layout held 20 GB of the machine's 23 GB.
+- `make synth` of build R at full size has not been run since commit 2b476a3. The RTL has changed since in form only (`Release status`).
 - `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` on 8 jobs took 1828 s of wall time on commit b56add8, slightly above the aim of half an hour, on a machine that also ran a synthesis and a parameter sweep at low priority. Its 5,320 s of processor time meets the target of 6,000 s, with 680 s to spare, so a later addition to CI can exceed it. Most of the wall time is the formal stage (1770 s beside the test and mutant stages).
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
-- `make sweep` has run its `lint` runs at all 16 points and variants and every test of `min`, `one_row`, `sixteen_rows`, `odd_sizes`, `two_banks`, `eight_rows` and `eight_warps`, which passed except the three rate kernels at `two_banks`. `max` (23 runs per variant) and `wide_lanes` (22) passed in full on commit b21c14f, before the size defines were removed. The points have not all been run on one commit. Since that removal the `lint` runs of every point and the tests of `min` have run and passed, and no other point has run. At `two_banks` the rate kernels miss the kernels' issue-rate check of 0.9 on both builds, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only, and the runs are known failures. SM3 runs at the shipped builds only.
+- `make sweep` ran to the end on commit b56add8: 16 of 16 builds, 359 runs passed, none failed, and 6 known failures, the three rate kernels at `two_banks` on both builds. There they miss the kernels' issue-rate check of 0.9, `perf_issue_row` also misses its 99th-percentile check (9 against 6) and `perf_collect_latency` its median check (4 against 2). The specification sets these limits for the shipped builds only. SM3 runs at the shipped builds only (`doc/verification.rst`, Parameter sweep).
 - The scheduler's wait bound is 1315 cycles at the shipped sizes even with a credit returned and a queue entry freed in every cycle, so in the top-level tests the bound computed from the measured gaps is far above the longest waits, and kernels with tight limits of their own (`sched_group_fallback`, `sched_overdue_in_place`, `sched_overdue_sfu`) catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle. The rule allows it and no wait grows from it, but it is not a settled state.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
