@@ -1900,17 +1900,17 @@ and the result.
      - 1.4 GB
    * - R
      - full
-     - b21c14f against 2b476a3
-     - not done, stopped after 700 s with 191 partitions proved and none
+     - d43344b against 2b476a3
+     - not done, stopped at 4.3 GB with 1932 partitions proved and none
        failed
      - 2246
-     - 4
+     - 2
      -
      -
-     - 3.7 GB
+     - 4.3 GB
    * - C
      - full
-     - b21c14f against 2b476a3
+     - d43344b against 2b476a3
      - not run
      -
      -
@@ -1944,15 +1944,22 @@ proved by the SAT step. Commit 4794175 takes every size from parameters and
 has no size defines left in the package, so its run was made in a copy of
 that tree with this target added.
 
-The full-size run of build R was stopped by hand. It had spent 90 s reading,
-45 s combining and 185 s partitioning the designs, each of which holds about
-259,000 cells after the arrays are mapped to flops, and in its first 310 s of
-proofs it had proved 191 of the 2246 partitions. The 12 wide partitions
-reached by then (the entries and write data of the dispatch queues, and the
-sub-warp records that the operand block passes to dispatch) had each run the SAT step to its 20 s limit and were waiting for
-``abc pdr``. At that rate the run would have taken more than an hour, and its
-peak memory of 3.7 GB left too little room beside a layout run on the same
-machine. Build C at full size was not run for the same reasons.
+The full-size check of build R has not been completed. Each design holds
+about 259,000 cells after the arrays are mapped to flops, and reading,
+combining and partitioning them takes about 5 minutes. A first run (RTL of
+commit b21c14f, 4 jobs) was stopped by hand after 700 s with 191 partitions
+proved, because it would have taken more than an hour beside a layout run on
+the same machine. Two later runs on commit d43344b, with 3 and then 2 jobs,
+were stopped when the memory of the run passed 4 GB, after 1934 and 1932
+partitions had been proved and none had failed. Both were stopped about 20 s
+after the SAT step had started on the pending-write counts of the scoreboard
+(``u_scoreboard.count_d`` and ``u_scoreboard.count_q``). The partition of
+``u_scoreboard.count_q`` alone, run by hand with ``abc pdr`` as the strategy
+runs it, passed in 678 s with 0.6 GB. In the last run 20 partitions had run the
+SAT step to its 20 s limit and were still waiting for ``abc pdr``, among them
+the entries and write data of the dispatch queues, the instruction buffer
+heads and the forwarded words of two collectors. Build C at full size was not
+run.
 
 Two faults, each applied to a copy of the tree, make the check fail on build
 R at the layout sizes. Row M030 of the mutant table (the scoreboard count

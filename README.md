@@ -185,7 +185,7 @@ Variant C has not been laid out, so it is not part of a release.
 ## Known issues
 
 - Variant C has not been laid out, and `make synth` has not been run on build C since commit b2046d9.
-- `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
+- `make equiv` has not been completed at full size. The runs of build R were stopped, the last when its memory passed 4 GB with 1932 of its 2246 partitions proved and none failed, and build C was not run (`doc/verification.rst`).
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` takes 7,560 to 7,750 s of processor time (1229 s to 1442 s of wall time on 8 cores), above the target of 6,000 s that keeps it well within two hours on two cores. The top-level builds are most of it: 2,300 s of the test stage is nine builds and 2,147 s of the mutants stage is rebuilds, and a fault in a module with several instances (`gzws_fifo`) or in the scheduler compiles the whole top-level testbench again (371 s each). Precompiled headers, which would save the parsing of the runtime headers in each of about 80 generated files per build, have not been tried with the compiler cache.
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
