@@ -130,6 +130,30 @@ warp exited with sub-warps still in flight.
 Slots are assigned by the block. The testbench maps a slot to a launch at the
 START command, in launch order.
 
+End of a run
+~~~~~~~~~~~~
+
+After the testbench has printed ``PASS`` or ``FAIL:``, the probes print their
+figures and make the checks that the kernel asks for in their final blocks.
+Every figure is printed and every check is made whatever failed first. A
+failed probe check prints a line ``ERROR at the end of the run:`` with the
+check and its figure after its ``FIGURE`` line. The testbench's own checks at
+the end of a kernel (``SUBWARPS``, the dispatched count, the issue-rate and
+slot-use targets, ``min_dispatch_after_stop`` and the repeated records) print
+an ``ERROR`` line each, also when the run has already printed the 20 error
+lines that the log allows. A run in which the test or a check failed ends with
+``%Fatal: ... test NAME seed N failed`` and a non-zero exit status, so a
+failing run names every failed check, one line each.
+
+Every testbench and probe with a final block counts itself in the package
+``gzws_run_end_pkg`` when the run starts and closes there at the end of its
+final block, and only the last to close calls ``$fatal``. Because ``$fatal``
+exits at once, a call from an earlier final block, or from the testbench
+before its ``$finish``, would keep the final blocks still to run from
+printing. The operand unit testbench, whose collectors carry the same probe,
+ends its runs in the same way. A probe added with a final block must take
+part as well.
+
 Kernel format
 -------------
 
@@ -378,7 +402,8 @@ Tests
 
 A test is selected by ``+test=NAME`` and seeded by ``+seed=N``, which feeds every
 random choice in the testbench. Every test ends with the line ``PASS``, or with
-``FAIL:`` and the first error and a non-zero exit status.
+``FAIL:`` and the first error, and the run then ends as described in
+`End of a run`_.
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +475,7 @@ with one clears it and lowers ``irq``.
 per line. A third field names the build, ``r`` by default, ``c`` for build C,
 ``two`` for the two-build testbench (see `Build and run`_), or a test build of
 ``dv/tests/builds.list``. A test build is a shipped build
-with some of its defines replaced: ``c4`` is build C with four collectors and
+with some of its parameters replaced: ``c4`` is build C with four collectors and
 ``g1`` is build C with fetch groups of one warp. Its binary is
 ``build/sim/top-BASE-NAME``, compiled only when an entry names the build. The
 key of an entry is its name, then ``-SEED`` when the name is listed more than
@@ -652,10 +677,11 @@ below. Each kernel keeps its own masks, loads, loop counts and figures.
 
 ``perf_issue_row`` runs its own stream of the same kind on other registers,
 and ``perf_collect_latency`` its own copy of ``alu_stream.s`` with every other
-destination removed. ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, and the kernels that include them, follow
-``perf_warps.s`` with ``.resident_warps 16``, so they launch 16 warps at the
-shipped builds and as many as the build holds at a sweep point with fewer.
+destination removed. ``perf_issue_full``, ``perf_issue_row``,
+``perf_issue_scattered`` and ``perf_collect_latency``, and the kernels that
+include them, follow ``perf_warps.s`` with ``.resident_warps 16``, so they
+launch 16 warps at the shipped builds and as many as the build holds at a
+sweep point with fewer.
 
 Corner cases and reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -935,7 +961,7 @@ The testbench is built from the repository root:
 .. code-block:: sh
 
    verilator --binary --timing --assert -Wall \
-     -f rtl/gzws_r.f dv/checkers/*.sv dv/model/*.sv dv/tb/*.sv \
+     -f rtl/gzws.f dv/checkers/*.sv dv/model/*.sv dv/tb/*.sv \
      --top-module tb_gzws_top -Mdir build/tb_r
 
 and run from the repository root, because kernel and fixture paths are
@@ -946,16 +972,20 @@ relative to it (``+root=DIR`` changes that):
    build/tb_r/Vtb_gzws_top +test=kernel +kernel=dv/tests/cases/sm3_hash.s +seed=31
    build/tb_r/Vtb_gzws_top +test=err_no_entry +seed=1
 
-A bound assertion that fails stops the simulation, and the test then prints
-``FAIL: simulation stopped before the test ended``. For diagnosis only, the
-plusarg ``+assert_off`` turns the bound assertions off so that the model checks
-can run on. No listed test uses it.
+A bound assertion that fails ends the run at once with a non-zero exit
+status, because Verilator stops at the first assertion error. Neither the
+test's last line nor the end-of-run figures are then printed. A run whose
+events run out before the test ends prints
+``FAIL: simulation stopped before the test ended`` and fails. For diagnosis
+only, the plusarg ``+assert_off`` turns the bound assertions off so that the
+model checks can run on. No listed test uses it.
 
-Build C uses ``rtl/gzws_c.f`` in place of ``rtl/gzws_r.f``. The testbench takes
-every size, the variant and the wait limits from the parameters of
-``tb_gzws_top``, which are named as the parameter table of :doc:`interface`
-names them, and passes them to ``gzws_top``. Their defaults are the values of
-``gzws_pkg``, so the same sources run on both builds. The classes of the
+The testbench takes every size, the variant and the wait limits from the
+parameters of ``tb_gzws_top``, which are named as the parameter table of
+:doc:`interface` names them, and passes them to ``gzws_top``. Their defaults
+are build R's values, and build C is built by adding ``-GVARIANT=1
+-GNUM_COLLECTORS=8 -GGROUP_SIZE=4`` to the command above
+(``GZWS_PARAMS_c`` in ``rtl/gzws_params.mk``). The classes of the
 testbench and of the model take the sizes and the variant as one ``config_t``
 parameter, and ``gzws_ref_types`` derives from it every record whose widths
 follow the sizes.
@@ -965,12 +995,9 @@ follow the sizes.
 the test named by the plusargs on both at once. Each instance prefixes its log
 lines with its hierarchical name (``tb_gzws_two_builds.build_r``, for example),
 and the test passes
-when both instances pass. ``make test`` builds it with build R's file list in
-``build/sim/top-two`` and runs ``basic`` (seed 1) and ``random_mixed`` (seed 23)
-on it, keyed ``basic-two`` and ``random_mixed-two``. Both are listed as known
-failures, because the scheduler, the operand block, the write slots and the
-writeback unit still take their sizes and variant from ``gzws_pkg``, so the
-build C instance is not yet a correct build C.
+when both instances pass. ``make test`` builds it in ``build/sim/top-two`` and
+runs ``basic`` (seed 1) and ``random_mixed`` (seed 23) on it, keyed
+``basic-two`` and ``random_mixed-two``.
 
 Parameter sweep
 ~~~~~~~~~~~~~~~
@@ -979,8 +1006,8 @@ Parameter sweep
 ``dv/tests/sweep.list`` and runs each point's tests on each variant named for
 it. It is run outside CI. Each point is a build of its own
 (``build/sim/top-VARIANT-sweep-NAME``), made by
-``scripts/sim_build.sh`` with the sizes given as ``GZWS_*`` defines in place of
-those of the file list. A run is keyed ``sweep/NAME-VARIANT/TEST``, and its log
+``scripts/sim_build.sh`` with the point's sizes and variant given as
+parameters of ``tb_gzws_top``. A run is keyed ``sweep/NAME-VARIANT/TEST``, and its log
 and result are kept under ``build/test`` with that key. The builds of the
 points selected are made first and their runs follow, ``SWEEP_JOBS`` at a time
 (2 by default). The target ends with one line per point and variant (``pass``
@@ -1011,7 +1038,7 @@ points ``min`` and ``max``, and the corner shapes below. ROWS is
    ``eight_warps``, "R, C", 8, 64, 16, 4, 4, 4, 64, 16, 2, "the fewest warps, banks and collectors at which the issue-rate target is stated"
 
 Every point runs ``lint`` (Verilator -Wall with the waivers of
-``rtl/gzws_lint.vlt``, and slang, on the point's file list, as ``make lint``
+``rtl/gzws_lint.vlt``, and slang, with the point's parameters, as ``make lint``
 does for the shipped builds), the testbench's built-in tests (``basic``,
 ``branchy`` on seed 7, the seven ``err_*`` tests with ``err_interleaved`` on
 seed 3, and ``csr_basic``, ``csr_counters`` and ``csr_trap``), the corner
@@ -1023,27 +1050,33 @@ of 64 or more threads also run ``loop_divergent_exit`` (seed 11) and
 ``if_else`` (seed 7), and those of them with eight or more warps
 ``random_mixed`` (seed 23), because these kernels name ``r60`` to ``r63``,
 launch 64-thread warps, and ``random_mixed`` puts its eight launches in one
-workgroup. ``two_banks`` and ``eight_warps`` also run ``perf_issue_full``
-(seed 28) and ``perf_issue_row`` (seed 29), and ``eight_warps``
-``perf_issue_scattered`` (seed 32), and the target prints their issue rates.
-The specification's issue-rate target applies at ``eight_warps`` only, the one
-point with eight or more warps, four banks and four collectors that has the
-64 registers these kernels name (``one_row`` has 32). At ``two_banks`` a
-two-source stream needs three accesses on two single-port banks, which bounds
-its rate at 0.67, so the kernels' 0.9 check is a known failure there.
+workgroup. ``two_banks`` and ``eight_warps`` also run the rate set,
+``perf_issue_full`` (seed 28), ``perf_issue_row`` (seed 29) and
+``perf_collect_latency`` (seed 33), and ``eight_warps`` runs
+``perf_issue_scattered`` (seed 32) as well. The target prints their issue
+rates. The specification's issue-rate and collect-latency targets apply at
+``eight_warps`` only, the one point with eight or more warps, four banks and
+four collectors that has the 64 registers these kernels name (``one_row`` has
+32). At ``two_banks`` a two-source stream needs three accesses on two
+single-port banks, which bounds its rate at 0.67 (0.8 for
+``perf_collect_latency``, in which half of the instructions write), so the
+kernels' 0.9 check is a known failure there.
 ``sm3_hash`` is not run in the sweep, because its fixtures hold 128 messages
 (two warps only at ``WARP_WIDTH`` = 64), it names ``r0`` to ``r49``, and one
 run takes about nine minutes of processor time.
 
 The table gives the sweep as measured on the RTL of the commit in its last
-column. Commits 2b2e09f and 5911a91 differ in the parameter form only. The
-``lint`` run of every point has been made, and every test of ``min``,
-``one_row``, ``sixteen_rows``, ``odd_sizes``, ``eight_rows`` and
-``eight_warps``. The other points have not been built on this RTL. The issue
-rates are those of ``perf_issue_full``, ``perf_issue_row`` and
-``perf_issue_scattered``, in that order. The last rate figures measured at
-``two_banks`` are those of build R (0.656 at full masks and 0.619 at one-row
-masks, RTL of commit 43b5452).
+column. Commits 2b2e09f and 5911a91 differ in the parameter form only, and
+the RTL changes from 5911a91 to 9f71b7f move the bank functions and sizes
+into headers and keep one warning out of synthesis. The ``lint`` run of every
+point has been made, and every test of ``min``, ``one_row``,
+``sixteen_rows``, ``odd_sizes``, ``two_banks``, ``eight_rows`` and
+``eight_warps``, and of ``max`` and ``wide_lanes`` on commit b21c14f, before
+the size defines were removed. The points have not all been run on one
+commit.
+The issue rates are those of ``perf_issue_full``, ``perf_issue_row``,
+``perf_collect_latency`` and, at ``eight_warps``, ``perf_issue_scattered``, in
+that order.
 
 .. csv-table:: Sweep results (passed, failed and known failing runs)
    :header-rows: 1
@@ -1051,27 +1084,39 @@ masks, RTL of commit 43b5452).
    Point, Variant, Passed, Failed, Known failing, Tests other than lint, Issue rates, Measured by, RTL
    ``min``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
    ``min``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 2b2e09f
-   ``max``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``max``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``max``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``max``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
    ``one_row``, R, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``one_row``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, R, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``sixteen_rows``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
    ``odd_sizes``, C, 23, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``two_banks``, R, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``two_banks``, C, 1, 0, 0, "not run", "not measured", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
+   ``two_banks``, R, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
+   ``two_banks``, C, 23, 0, 3, "all run", "0.656, 0.629, 0.764", ``make sweep``, 9f71b7f
    ``eight_rows``, C, 20, 0, 0, "all run", "no rate kernel", ``make sweep``, 5911a91
-   ``wide_lanes``, R, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``wide_lanes``, C, 1, 0, 0, "not run", "no rate kernel", ``make sweep SWEEP_TESTS=lint``, 2b2e09f
-   ``eight_warps``, R, 26, 0, 0, "all run", "0.998, 0.948, 0.997", ``make sweep``, b21c14f
-   ``eight_warps``, C, 26, 0, 0, "all run", "0.998, 0.948, 0.915", ``make sweep``, b21c14f
+   ``wide_lanes``, R, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``wide_lanes``, C, 22, 0, 0, "all run", "no rate kernel", ``make sweep``, b21c14f
+   ``eight_warps``, R, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.997", ``make sweep``, 9f71b7f
+   ``eight_warps``, C, 27, 0, 0, "all run", "0.998, 0.948, 0.998, 0.915", ``make sweep``, 9f71b7f
+
+At ``two_banks`` every run outside the rate set passed on both variants, and
+the three rate kernels are known failures with the same figures on both. They
+miss the kernels' issue-rate check of 0.9, as the bank count requires.
+``perf_issue_row`` also misses its 99th-percentile check of 6 with 9, and
+``perf_collect_latency``, with writing records in 40 % of the cycles, misses
+its median check of 2 with 4 (99th percentile 6). ``perf_issue_full`` gives a
+median of 5 and a 99th percentile of 6, at its check. The specification sets
+none of these limits at two banks.
 
 The rate kernels launch as many warps as the build holds, up to 16, so at
 ``eight_warps`` they run on 8 warps, 4 banks and 4 collectors, the smallest
-configuration at which the specification states the issue-rate target. Every
-run met 0.9. The table below gives the runs of ``make sweep`` at the seeds of
-``dv/tests/sweep.list``, and the lowest and highest issue rate of each kernel
-on seeds 32 to 41, run on the point's binaries with
+configuration at which the specification states the issue-rate and
+collect-latency targets. Every run met 0.9, and ``perf_collect_latency``, with
+writing records taken in 52 % of the cycles, met the collect-latency target
+(median 2, 99th percentile 6) with 1 and 4 on both variants. The table below
+gives the runs of ``make sweep`` at the seeds of ``dv/tests/sweep.list``, and
+the lowest and highest issue rate of each kernel on seeds 32 to 41, run on the
+point's binaries with
 ``scripts/run_test.sh KEY kernel/KERNEL build/sim/top-VARIANT-sweep-eight_warps SEED``.
 The collect-latency median and 99th percentile were the same on every seed of
 a kernel and variant. Full and one-row masks give the same figures on both
@@ -1082,16 +1127,18 @@ banks. The median of 3 cycles of the scattered masks on variant C is
 measured at full writeback load, and the specification's median of 2 applies
 at half load.
 
-.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit b21c14f)
+.. csv-table:: Rate kernels at ``eight_warps`` (RTL of commit 9f71b7f)
    :header-rows: 1
 
    Kernel, Variant, Seed, Issue rate, Collect-latency median, 99th percentile, Issue rate on seeds 32 to 41
    ``perf_issue_full``, R, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, R, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, R, 32, 0.9967, 1, 3, 0.9961 to 0.9967
+   ``perf_collect_latency``, R, 33, 0.9977, 1, 4, 0.9973 to 0.9982
    ``perf_issue_full``, C, 28, 0.9980, 2, 4, 0.9968 to 0.9980
    ``perf_issue_row``, C, 29, 0.9475, 2, 5, 0.9422 to 0.9547
    ``perf_issue_scattered``, C, 32, 0.9153, 3, 5, 0.9056 to 0.9211
+   ``perf_collect_latency``, C, 33, 0.9977, 1, 4, 0.9973 to 0.9982
 
 Fetch-group sizes 1, 2, 4 and 16 on build C are run separately by
 ``make perf-groups``, which runs ``perf_issue_full``, ``perf_issue_row``,
@@ -1169,6 +1216,18 @@ than 2 GB. It runs once per test, so the file that holds it is compiled at -O0.
 The unit testbenches drive their traffic from their initial blocks and are
 optimized throughout.
 
+Every generated C++ file starts by including one header, which pulls in the
+Verilator runtime headers and the header of every generated class. The
+makefile that Verilator writes precompiles it twice, at -O1 for the optimized
+files and at -O0 for the constructor files, and ``scripts/sim_build.sh`` has
+every file read its precompiled copy. The file that holds the test sequence
+is compiled at -O0 and reads the -O0 copy, because gcc rejects a precompiled
+header made at another optimization level. Because every file includes every
+class header, a mutant whose fault changes a generated header recompiles every
+file with or without the precompiled header. ccache runs in depend mode
+(``CCACHE_DEPEND``), in which it takes the include files of a compile from
+the compiler's dependency output and never runs the preprocessor.
+
 Every build log (``build/sim/*/build.log``) ends with the processor time of
 the build, Verilator and compiler included, as ``times`` prints it, and every
 test log ends with Verilator's ``cpu`` line for the run.
@@ -1228,7 +1287,99 @@ run that hangs, as a mutant can make it. ``perf_issue_full`` (and
 ``perf_seeds_full``, which includes it) sets it to 65,000 cycles. The stream
 ends at cycle 32,727 on build C (``make build/test/perf_issue_full-c.result``),
 and at the issue rate of the ``two_banks`` sweep point, the lowest that any
-target measures, it would take about 50,000 cycles.
+target measures, it ends at cycle 49,783 (``make sweep``, ``two_banks``).
+
+Build and proof time
+~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section were measured on the RTL of commit b21c14f, on
+an 8-core machine that other jobs loaded about three times over, with
+``/usr/bin/time`` (user and system time of the command and its children).
+Load raises processor time, so the figures are higher than on a quiet
+machine, where build R took 282 s before the change. Before and after runs
+were made side by side, so they share the load.
+
+The table gives the processor time of each build of the test stage, made by
+``make build/sim/DIR/built SIM_JOBS=2`` with the compiler cache off
+(``CCACHE_DISABLE=1``). Before is ``scripts/sim_build.sh`` of commit b21c14f,
+which built both precompiled headers but had no file read them, and after is
+the script with the precompiled headers read.
+
+.. csv-table::
+   :header-rows: 1
+
+   Build (``build/sim/DIR``), Before, After
+   ``top-r``, 294 s, 171 s
+   ``top-c``, 323 s, 199 s
+   ``top-c-c4``, 245 s, 157 s
+   ``top-c-g1``, 249 s, 162 s
+   ``top-two``, 420 s, 336 s
+   ``unit-scoreboard``, 72 s, 54 s
+   ``unit-reconv``, 114 s, 98 s
+   ``unit-operand``, 108 s, 83 s
+   ``unit-operand_c``, 129 s, 85 s
+   all nine, "1,954 s", "1,345 s"
+
+In build R the 46 constructor files went from 134 s to 44 s and the 18 class
+files from 48 s to 23 s, while the design's evaluation files, the initial
+block at -O0 (31 s) and the Verilator runtime (19 s) changed little. The unit
+testbenches have fewer small files, so they gain less. With an empty compiler
+cache, as in CI, build R took 349 s before, 205 s with the precompiled headers
+and 183 s with ccache in depend mode as well.
+
+After such a build had filled the cache, ``scripts/mutants_run.sh M007 M008
+M013 M034`` with ``MUTANT_JOBS=1`` built the four mutants in the times below
+(the build column of ``build/mutants/seconds.tsv``). All four were killed in
+each run. Depend mode served the same 227 of 385 compiles from the cache as
+the default mode.
+
+.. csv-table::
+   :header-rows: 1
+
+   Row, Fault in, Before, Precompiled headers, And depend mode
+   M007, ``gzws_fifo``, 325 s, 182 s, 165 s
+   M008, ``gzws_former``, 28 s, 21 s, 22 s
+   M013, ``gzws_launch``, 35 s, 27 s, 30 s
+   M034, ``gzws_writeback``, 49 s, 41 s, 43 s
+
+``make test`` on the nine binaries built with the precompiled headers ended
+with 144 passed, 0 failed and the 4 known failures.
+
+Each task below was run alone with ``sby -f FILE.sby TASK`` and the engine
+shown. Every cover run that passed reached each cover at the same step as
+the engine in use. ``btor btormc`` reports no cover by name or step, so it
+cannot show the steps that `Formal proofs`_ lists.
+
+.. csv-table:: Processor time of cover and proof tasks
+   :header-rows: 1
+
+   File and task, Engine now, Other engines
+   ``gzws_scheduler`` ``cover``, "``smtbmc boolector``, 94 s and 89 s", "``smtbmc yices`` (before), 100 s and 107 s; ``smtbmc bitwuzla``, 129 s; ``btor btormc``, 99 s"
+   ``gzws_scheduler_wait`` ``cover_g1``, "``smtbmc boolector``, 108 s and 135 s", "``smtbmc yices`` (before), 140 s and 154 s"
+   ``gzws_scheduler_wait`` ``cover_g4``, "``smtbmc boolector``, 78 s and 67 s", "``smtbmc yices`` (before), 85 s and 74 s"
+   ``gzws_reconv`` ``cover``, "``smtbmc yices``, 92 s", "``btor btormc``, 74 s; ``smtbmc boolector``, 236 s; ``smtbmc bitwuzla`` reached the last cover after 8.5 minutes of wall time and was stopped at 15 minutes while writing its trace"
+   ``gzws_hazard`` ``r_cover``, "``smtbmc bitwuzla``, 67 s", "``smtbmc yices``, 162 s; ``smtbmc boolector``, 162 s; ``btor btormc``, 138 s"
+   ``gzws_hazard`` ``r_prove``, "``smtbmc bitwuzla``, 54 s", "``abc pdr`` was stopped undecided after 210 s of wall time, against 56 s for ``smtbmc bitwuzla``"
+
+Where a task has two figures, the second pair of runs was made side by side.
+The three scheduler cover tasks therefore use ``boolector``, and the other
+tasks keep their engines.
+
+The elab stage took 84 s (``make elab-r``), 63 s (``make elab-c``) and
+143 s (``make elab-two``). Yosys gives 67 % to 77 % of each run to ``check``,
+which runs on the design as ``read_slang`` flattens it and finds loops that
+cross module ports only there, so the passes were left as they are.
+
+The Verilator runtime files are compiled by the same command in every build
+with coverage and in every build without, so the compiler cache can serve one
+compile of each variant to every other build, as it did to the mutants above.
+A runtime library would need the same two variants, so it was not tried. The
+test builds ``c4`` and ``g1`` differ from build C in one size each, but every
+generated file includes the header of every class, so no object of one can be
+taken for another, and this was not tried either. Verilator itself takes
+about 6 s of a top-level build, so its thread settings were not measured.
+``--nounroll`` for the ``yices`` tasks was tried before and did not lower the
+processor time of the formal stage.
 
 Formal proofs
 -------------
@@ -1238,8 +1389,9 @@ file after another in name order (also under ``make -j``), and passes ``-j 2``
 to SymbiYosys (``FORMAL_JOBS``), so at most two solver processes run at once.
 It fails on any task that does not pass, an undecided or timed-out one
 included. The harnesses are built at the reduced size of
-``dv/formal/sizes.f``: 4 warps of 8 threads on 4 lanes, 2 banks, 2
-collectors, 16 registers and a stack depth of 8. Each property is asserted
+``dv/formal/sizes.f``, which gives them to every harness as parameters: 4
+warps of 8 threads on 4 lanes, 2 banks, 2 collectors, 16 registers and a
+stack depth of 8. Each property is asserted
 twice on the same condition signals of ``gzws_top_formal_checker``: as an
 immediate assertion in the harness for the proof, and as concurrent SVA in the
 checker, which is bound into ``gzws_top`` in every top-level test.
@@ -1251,7 +1403,10 @@ that the cases the proof is about are shown to occur. The one lemma checked by
 ``abc bmc3``, the scheduler's pick round, is checked from every state that
 meets the proved invariants, which makes it unbounded too (below). The hazard
 tasks use the ``bitwuzla`` solver, because ``yices`` does not decide their
-induction step within five minutes.
+induction step within five minutes. The cover tasks of the two scheduler
+files, apart from ``cover_free``, use ``boolector``, which reaches the same
+covers at the same steps in less processor time than ``yices``
+(`Build and proof time`_).
 
 .. list-table::
    :header-rows: 1
@@ -1490,8 +1645,11 @@ The scheduler harness (``gzws_scheduler_formal``) drives the ports of
 ``gzws_scheduler`` at the proof size with fetch groups of 2 warps, and the
 tasks whose names end in ``_g1`` and ``_g4`` repeat it with groups of 1 warp
 and of all 4 warps. ``GROUP_WAIT_LIMIT`` and ``CREDIT_WAIT_LIMIT`` are set to
-4 and 2 and the environment bounds *B* and *Q* of the wait bound to 2 and 2,
-all by defines in the ``read_slang`` lines of the ``.sby`` files. The shipped
+4 and 2 as parameters of the harness, and the environment bounds *B* and *Q*
+of the wait bound to 2 and 2 by the defines ``GZWS_RETURN_BOUND`` and
+``GZWS_POP_BOUND``, all in the ``read_slang`` lines of the ``.sby`` files. The
+bounds stay defines because the checker that uses them is bound into every
+``gzws_scheduler``, and a bind cannot take a parameter of the harness. The shipped
 builds use limits of 64 and 16. The counters are sized from the same
 parameters and compared with them, so the proof checks the same logic with
 shorter counts. At these sizes a pick round *P* is 15 cycles, a reservation
@@ -1613,7 +1771,13 @@ clean ``.ci/run`` (commit 37f61a0), beside the test stage, the files took 52 s
 (``gzws_former``), 279 s (``gzws_hazard``), 121 s (``gzws_operand``), 110 s
 (``gzws_reconv``), 140 s (``gzws_scheduler``) and 323 s
 (``gzws_scheduler_wait``) of processor time, 1025 s in all. The cover tasks
-take most of it.
+take most of it. These figures were taken before the scheduler cover tasks
+moved to ``boolector``. On commit 61d5d80, which has them, ``make formal``
+passed every file in 671 s of processor time: 35 s (``gzws_former``), 199 s
+(``gzws_hazard``), 72 s (``gzws_operand``), 67 s (``gzws_reconv``), 101 s
+(``gzws_scheduler``) and 197 s (``gzws_scheduler_wait``). It ran alone on a
+loaded machine and not beside the test stage, so it is not a measure of the
+engine change.
 
 Mutants
 -------
@@ -1824,8 +1988,10 @@ current RTL is read with its build's file list less the ``+define+`` lines,
 and every size, the variant and the wait limits are given as parameters of
 ``gzws_top``, the ``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the
 layout flow. The package defaults of the current RTL are then those of the
-full size, so a unit that still took a size from ``gzws_pkg`` would fail the
-check at the layout sizes. slang keeps the first definition of a macro, so the
+full size, so a unit whose logic still took a size from ``gzws_pkg`` would
+fail the check at the layout sizes. A package size that only sets the width of
+a wire whose extra bits nothing drives or reads is not caught, as the length
+of the operand read list in the top was not before commit d1d7b5b. slang keeps the first definition of a macro, so the
 layout sizes are placed ahead of the build's own defines. Note that the layout
 flow of the reference commit passed them in the other order, so a layout of
 build C at that commit would have been elaborated with 8 collectors, not the 2
@@ -1935,6 +2101,24 @@ and the result.
      - 276 s
      - 361 s
      - 1.5 GB
+   * - C
+     - layout
+     - b56add8 against b21c14f
+     - equivalent
+     - 1329
+     - 2
+     - 255 s
+     - 338 s
+     -
+   * - C
+     - layout
+     - b56add8 against b21c14f as its layout flow read it
+     - equivalent
+     -
+     - 2
+     - about 5 min
+     -
+     -
 
 The runs were made on an 8-core machine shared with other runs, and the two
 runs on commit d43344b ran at the same time. The peak
@@ -1943,6 +2127,15 @@ sampled every 2 s outside the target. At the layout sizes every partition was
 proved by the SAT step. Commit 4794175 takes every size from parameters and
 has no size defines left in the package, so its run was made in a copy of
 that tree with this target added.
+
+Commit b21c14f is the RTL of the build C layout. The second run against it
+was made by hand, outside the target, with the same eqy file: the reference
+was read as the layout flow of that commit read it, with build C's own
+defines ahead of the layout sizes and with the flow's parameters of
+``gzws_top``. slang then gives the reference's package 8 collectors, so its
+top holds an operand read list of 24 entries where the units drive and read 6,
+and the run shows that the current top is equivalent to that laid-out top. No
+net of either side was left unmatched.
 
 The full-size check of build R has not been completed. Each design holds
 about 259,000 cells after the arrays are mapped to flops, and reading,

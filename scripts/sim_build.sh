@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # usage: sim_build.sh unit NAME BUILD | top BUILD
+# SIM_PARAMS holds the parameters (NAME=VALUE ...) that the build gives the testbench top in
+# place of its defaults, which are build R's
 set -uo pipefail
 
 kind=$1
 name=$2
 build=${3:-$2}
-file_list=rtl/gzws_$build.f
+file_list=rtl/gzws.f
 if [ "$kind" = unit ]; then
   out=build/sim/unit-$name
   [ "$build" = r ] || out=${out}_$build
@@ -13,29 +15,28 @@ if [ "$kind" = unit ]; then
   tb_files=(dv/units/"$name"/*.sv)
   design=(rtl/gzws_pkg.sv -y rtl --libext .sv)
 else
-  # SIM_TOP names another testbench of dv/tb, built in build/sim/top-SIM_NAME
+  # SIM_TOP names another testbench of dv/tb, built in build/sim/top-SIM_NAME, and SIM_NAME
+  # alone a test build of tb_gzws_top, built in build/sim/top-BUILD-SIM_NAME
   top=${SIM_TOP:-tb_gzws_top}
   out=build/sim/top-$build
-  [ "$top" = tb_gzws_top ] || out=build/sim/top-${SIM_NAME:-$top}
+  if [ "$top" != tb_gzws_top ]; then
+    out=build/sim/top-${SIM_NAME:-$top}
+  elif [ -n "${SIM_NAME:-}" ]; then
+    out=$out-$SIM_NAME
+  fi
   tb_files=(dv/model/*.sv dv/tb/*.sv)
   design=()
 fi
 
-# SIM_DEFINES (+define+NAME=VALUE ...) replaces those macros of the file list in a
-# top-level build of its own, build/sim/top-BUILD-SIM_NAME
-if [ "$kind" = top ] && [ -n "${SIM_DEFINES:-}" ]; then
-  out=$out-${SIM_NAME:-custom}
-  mkdir -p "$out"
-  read -ra extra_defines <<< "$SIM_DEFINES"
-  cp "$file_list" "$out/files.f"
-  for define in "${extra_defines[@]}"; do
-    macro=${define#+define+}
-    macro=${macro%%=*}
-    sed -i "/^+define+$macro=/d" "$out/files.f"
-    echo "$define" >> "$out/files.f"
-  done
-  file_list=$out/files.f
-fi
+# Verilator takes VARIANT as a number, slang only as an item of variant_e
+read -ra params <<< "${SIM_PARAMS:-}"
+verilator_params=()
+slang_params=()
+for param in "${params[@]}"; do
+  verilator_params+=("-G$param")
+  param=${param/#VARIANT=0/VARIANT=gzws_pkg::VARIANT_R}
+  slang_params+=("-G${param/#VARIANT=1/VARIANT=gzws_pkg::VARIANT_C}")
+done
 mkdir -p "$out"
 log=$out/build.log
 
@@ -49,10 +50,10 @@ fail() {
 tb_path=dv/units/$name/$top.sv
 [ "$kind" = top ] && tb_path=dv/tb/$top.sv
 [ -f "$tb_path" ] || fail "missing testbench $tb_path"
-mapfile -t defines < <(grep '^+define+' "$file_list")
+echo "${params[*]}" > "$out/params"
 
 # slang sorts the sources so that every package comes before its users
-slang -q "${defines[@]}" "${design[@]}" "${tb_files[@]}" --top "$top" \
+slang -q "${slang_params[@]}" "${design[@]}" "${tb_files[@]}" --top "$top" \
   --Mall "$out/sources.txt" --depfile-sort --depfile-trim > "$out/order.log" 2>&1
 mapfile -t sources < <(grep -v '^rtl/' "$out/sources.txt" 2> /dev/null)
 [ "${#sources[@]}" -gt 0 ] || sources=("${tb_files[@]}")
@@ -65,7 +66,7 @@ else
   mapfile -t units < <(grep '^rtl/.*\.sv$' "$file_list")
   rtl=(-f "$file_list")
 fi
-checkers=()
+checkers=(dv/checkers/gzws_run_end_pkg.sv)
 for unit in "${units[@]}"; do
   for checker in dv/checkers/"$(basename "$unit" .sv)"_checker.sv \
     dv/checkers/"$(basename "$unit" .sv)"_*_checker.sv; do
@@ -74,12 +75,14 @@ for unit in "${units[@]}"; do
 done
 
 # Compiled objects are cached by ccache when it is installed. The output is kept in one
-# file per module part and without a precompiled header, because a mutant then changes
-# only a few files and the rest are taken from the cache.
+# file per module part, because a mutant then changes only a few files and the rest are
+# taken from the cache. In depend mode ccache takes the include files from the compiler's
+# dependency output, so a miss does not also run the preprocessor.
 object_cache=
 if command -v ccache > /dev/null; then
   object_cache=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_DEPEND=1
 fi
 
 # SIM_COVERAGE=0 leaves the coverage points out, for a binary whose runs no merge reads
@@ -94,7 +97,7 @@ jobs=${SIM_JOBS:-$(nproc)}
 if ! verilator --cc --exe --main --timing --assert -Wall -Wno-fatal -Werror-USERFATAL rtl/gzws_lint.vlt \
   --x-assign unique --x-initial unique --unroll-count 1 --output-groups 0 \
   --top-module "$top" --Mdir "$out" -o sim "${coverage[@]}" \
-  "${defines[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
+  "${verilator_params[@]}" "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$log" 2>&1; then
   echo failed > "$out/built"
   exit 0
 fi
@@ -103,14 +106,20 @@ fi
 # which gcc takes minutes and gigabytes at -O1. It runs once, so the file that holds it is
 # compiled without optimization like the constructors. The unit testbenches drive their
 # traffic from their initial blocks, so they are optimized throughout.
+# gcc rejects a precompiled header made at another optimization level, so that file reads
+# the header of the constructors, which is made at -O0.
 : > "$out/cold.mk"
 if [ "$kind" = top ]; then
   awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}/ && start { if (FNR - start > 5000) print FILENAME; start = 0 }' \
-    "$out"/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$|\1.o: override OPT_FAST = -O0|' > "$out/cold.mk"
+    "$out"/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$|\1.o|' | while read -r object; do
+    echo "$object: override OPT_FAST = -O0"
+    echo "$object: override VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+    echo "$object: \$(VK_PCH_H).slow.gch"
+  done > "$out/cold.mk"
 fi
 
 if make -C "$out" -j "$jobs" -f "V$top.mk" -f cold.mk OBJCACHE="$object_cache" \
-  VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL="$opt_fast" sim >> "$log" 2>&1; then
+  OPT_FAST="$opt_fast" OPT_SLOW=-O0 OPT_GLOBAL="$opt_fast" sim >> "$log" 2>&1; then
   echo ok > "$out/built"
 else
   echo failed > "$out/built"

@@ -43,6 +43,13 @@ package gzws_tb_pkg;
       if (error_count <= 20) $display("%sERROR cycle %0d: %s", prefix, cycle, message);
     endfunction
 
+    // an end-of-run check is printed past the cap, so that every failed one is named
+    function void end_error(string message);
+      if (error_count == 0) first_error = message;
+      error_count++;
+      $display("%sERROR cycle %0d: %s", prefix, cycle, message);
+    endfunction
+
     function void note(string message);
       $display("%scycle %0d: %s", prefix, cycle, message);
     endfunction
@@ -142,7 +149,7 @@ package gzws_tb_pkg;
   localparam int INCLUDE_DEPTH_MAX = 8;
 
   class gzws_tb_kernel #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int WARP_WIDTH = CONFIG.warp_width;
@@ -690,7 +697,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_fetch #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     typedef gzws_ref_types#(CONFIG)::warp_t warp_t;
@@ -822,7 +829,7 @@ package gzws_tb_pkg;
   // Records that the module reads are kept out of classes that hold handles, because the
   // generated C++ declares such records in the module's header, ahead of the handles' classes.
   class gzws_tb_records #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     typedef gzws_ref_types#(CONFIG)::writeback_t writeback_t;
     typedef gzws_ref_types#(CONFIG)::launch_beat_t launch_beat_t;
@@ -842,7 +849,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_unit #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int NUM_LANES = CONFIG.num_lanes;
@@ -990,7 +997,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_launch #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int NUM_LANES = CONFIG.num_lanes;
@@ -1134,7 +1141,7 @@ package gzws_tb_pkg;
   endclass
 
   class gzws_tb_checker #(
-      config_t CONFIG = PACKAGE_CONFIG
+      config_t CONFIG
   );
     localparam int NUM_WARPS = CONFIG.num_warps;
     localparam int NUM_LANES = CONFIG.num_lanes;
