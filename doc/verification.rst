@@ -1975,24 +1975,28 @@ Equivalence with the release RTL
 is equivalent to the ``gzws_top`` of a reference commit. The reference is
 ``EQUIV_REF``, by default commit 2b476a3, the RTL of release 1.0, in which the
 sizes and the variant are set by defines. ``BUILD`` (``r`` or ``c``) selects
-the build and ``EQUIV_SIZE`` the sizes: ``layout`` for those of
-``syn/gzws_layout.f`` and ``full`` for the shipped ones. The target runs
+the build and ``EQUIV_SIZE`` the sizes: ``layout`` for the reduced sizes of
+the layout flow and ``full`` for the shipped ones. The target runs
 outside CI and keeps its files in ``build/equiv/BUILD-SIZE``.
 
 The ``rtl`` and ``syn`` folders of the reference are exported there with
 ``git archive``. The reference is read with the defines of its own
 ``syn/gzws_layout.f`` (at the layout sizes) and of its build's file list
 (``rtl/gzws_r.f`` or ``rtl/gzws_c.f``), so it must be a commit whose sizes are
-still set by these defines, such as 2b476a3 or d43344b. The
-current RTL is read with its build's file list less the ``+define+`` lines,
-and every size, the variant and the wait limits are given as parameters of
-``gzws_top``, the ``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the
-layout flow. The package defaults of the current RTL are then those of the
-full size, so a unit whose logic still took a size from ``gzws_pkg`` would
-fail the check at the layout sizes. A package size that only sets the width of
-a wire whose extra bits nothing drives or reads is not caught, as the length
-of the operand read list in the top was not before commit d1d7b5b. slang keeps the first definition of a macro, so the
-layout sizes are placed ahead of the build's own defines. Note that the layout
+still set by these defines, such as 2b476a3 or d43344b. The current RTL is
+read with its file list less any ``+define+`` line, and every size, the
+variant and the wait limits are given as parameters of ``gzws_top``, the
+``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the layout flow
+(``GZWS_PARAMS_layout`` of ``rtl/gzws_params.mk`` at the layout sizes). On the
+commits that still had size defines (b21c14f and d43344b in the table below),
+the package defaults were then those of the full size, so a unit whose logic
+still took a size from ``gzws_pkg`` would have failed the check at the layout
+sizes. A package size that only set the width of a wire whose extra bits
+nothing drives or reads was not caught, as the length of the operand read list
+in the top was not before commit d1d7b5b.
+
+slang keeps the first definition of a macro, so the layout sizes of the
+reference are placed ahead of its build's own defines. Note that the layout
 flow of the reference commit passed them in the other order, so a layout of
 build C at that commit would have been elaborated with 8 collectors, not the 2
 of ``syn/gzws_layout.f``. The current flow takes the collector count from the
@@ -2004,9 +2008,9 @@ black box on both sides. Every instance (the register banks and the stack RAM)
 is emptied and removed by ``expose -evert``, which turns its inputs (clock,
 enable, write, address and write data) into outputs of the top that are
 compared, and its read data into an input that both sides share. Arrays that
-``read_slang`` infers as memories are mapped to flops. eqy matches nets by name and proves one
-partition per net, with the matched nets that feed a partition equal on both
-sides. A partition is first given to the SAT solver of Yosys (temporal
+``read_slang`` infers as memories are mapped to flops. eqy matches nets by name
+and proves one partition per net, with the matched nets that feed a partition
+equal on both sides. A partition is first given to the SAT solver of Yosys (temporal
 induction of at most 5 steps, 20 s), and one not proved in that time to
 ``abc pdr``.
 
@@ -2065,6 +2069,24 @@ and the result.
      - 359 s
      - 1.4 GB
    * - R
+     - layout
+     - 07b1be6 against 2b476a3
+     - equivalent
+     - 1294
+     - 2
+     - 201 s
+     - 332 s
+     - 1.4 GB
+   * - C
+     - layout
+     - 07b1be6 against 2b476a3
+     - equivalent
+     - 1329
+     - 2
+     - 205 s
+     - 343 s
+     - 1.5 GB
+   * - R
      - full
      - d43344b against 2b476a3
      - not done, stopped at 4.3 GB with 1932 partitions proved and none
@@ -2120,10 +2142,10 @@ and the result.
      -
      -
 
-The runs were made on an 8-core machine shared with other runs, and the two
-runs on commit d43344b ran at the same time. The peak
-memory is the largest sum of the resident memory of all processes of a run,
-sampled every 2 s outside the target. At the layout sizes every partition was
+The runs were made on an 8-core machine shared with other runs. The two runs
+on commit d43344b ran at the same time, and so did the two on commit 07b1be6.
+The peak memory is the largest sum of the resident memory of all processes of
+a run, sampled every 2 s outside the target. At the layout sizes every partition was
 proved by the SAT step. Commit 4794175 takes every size from parameters and
 has no size defines left in the package, so its run was made in a copy of
 that tree with this target added.

@@ -144,7 +144,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` (`doc/physical.rst`) | 2b476a3 (R), b21c14f (C) |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` | 2b476a3 (R), b21c14f (C) |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
-| whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | d43344b |
+| whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | 07b1be6 |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1442 s and 7,750 s in all: test 840 s (3652 s), then coverage 7 s (7 s) and mutants 595 s (2540 s), and beside them lint 78 s (21 s), elab 687 s (447 s) and formal 1196 s (1083 s), on a machine shared with other jobs; 1229 s and 7,560 s on commit 37f61a0 with less load (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
@@ -191,8 +191,8 @@ mapping header was split in two. For both builds, the whole top read into
 Yosys with `read_slang` and processed with `proc` and `opt_clean` before and
 after that change had the same cell counts by type and width, the same
 memories and the same public wires, and `make test` passed. `make equiv`
-proved the whole top of commit b21c14f, before that change, and of commit
-d43344b, after it, equivalent to that of commit 2b476a3 for builds R and C at
+proved the whole top of commits b21c14f and d43344b and of the current RTL
+(commit 07b1be6) equivalent to that of commit 2b476a3 for builds R and C at
 the layout sizes, with the RAM model as a black box (`doc/verification.rst`).
 
 Release 2.0 adds variant C (build C), on the RTL of commit b21c14f, whose
