@@ -2046,22 +2046,28 @@ Equivalence with the release RTL
 is equivalent to the ``gzws_top`` of a reference commit. The reference is
 ``EQUIV_REF``, by default commit 2b476a3, the RTL of release 1.0, in which the
 sizes and the variant are set by defines. ``BUILD`` (``r`` or ``c``) selects
-the build and ``EQUIV_SIZE`` the sizes: ``layout`` for those of
-``syn/gzws_layout.f`` and ``full`` for the shipped ones. The target runs
+the build and ``EQUIV_SIZE`` the sizes: ``layout`` for the reduced sizes of
+the layout flow and ``full`` for the shipped ones. The target runs
 outside CI and keeps its files in ``build/equiv/BUILD-SIZE``.
 
 The ``rtl`` and ``syn`` folders of the reference are exported there with
 ``git archive``. The reference is read with the defines of its own
 ``syn/gzws_layout.f`` (at the layout sizes) and of its build's file list
 (``rtl/gzws_r.f`` or ``rtl/gzws_c.f``), so it must be a commit whose sizes are
-still set by these defines, such as 2b476a3 or d43344b. The
-current RTL is read with its build's file list less the ``+define+`` lines,
-and every size, the variant and the wait limits are given as parameters of
-``gzws_top``, the ``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the
-layout flow. The package defaults of the current RTL are then those of the
-full size, so a unit that still took a size from ``gzws_pkg`` would fail the
-check at the layout sizes. slang keeps the first definition of a macro, so the
-layout sizes are placed ahead of the build's own defines. Note that the layout
+still set by these defines, such as 2b476a3 or d43344b. The current RTL is
+read with its file list less any ``+define+`` line, and every size, the
+variant and the wait limits are given as parameters of ``gzws_top``, the
+``VERILOG_TOP_PARAMS`` that ``syn/config.mk`` passes to the layout flow
+(``GZWS_PARAMS_layout`` of ``rtl/gzws_params.mk`` at the layout sizes). On the
+commits that still had size defines (b21c14f and d43344b in the table below),
+the package defaults were then those of the full size, so a unit whose logic
+still took a size from ``gzws_pkg`` would have failed the check at the layout
+sizes. A package size that only set the width of a wire whose extra bits
+nothing drives or reads was not caught, as the length of the operand read list
+in the top was not before commit d1d7b5b.
+
+slang keeps the first definition of a macro, so the layout sizes of the
+reference are placed ahead of its build's own defines. Note that the layout
 flow of the reference commit passed them in the other order, so a layout of
 build C at that commit would have been elaborated with 8 collectors, not the 2
 of ``syn/gzws_layout.f``. The current flow takes the collector count from the
@@ -2073,9 +2079,9 @@ black box on both sides. Every instance (the register banks and the stack RAM)
 is emptied and removed by ``expose -evert``, which turns its inputs (clock,
 enable, write, address and write data) into outputs of the top that are
 compared, and its read data into an input that both sides share. Arrays that
-``read_slang`` infers as memories are mapped to flops. eqy matches nets by name and proves one
-partition per net, with the matched nets that feed a partition equal on both
-sides. A partition is first given to the SAT solver of Yosys (temporal
+``read_slang`` infers as memories are mapped to flops. eqy matches nets by name
+and proves one partition per net, with the matched nets that feed a partition
+equal on both sides. A partition is first given to the SAT solver of Yosys (temporal
 induction of at most 5 steps, 20 s), and one not proved in that time to
 ``abc pdr``.
 
@@ -2134,18 +2140,36 @@ and the result.
      - 359 s
      - 1.4 GB
    * - R
+     - layout
+     - 07b1be6 against 2b476a3
+     - equivalent
+     - 1294
+     - 2
+     - 201 s
+     - 332 s
+     - 1.4 GB
+   * - C
+     - layout
+     - 07b1be6 against 2b476a3
+     - equivalent
+     - 1329
+     - 2
+     - 205 s
+     - 343 s
+     - 1.5 GB
+   * - R
      - full
-     - b21c14f against 2b476a3
-     - not done, stopped after 700 s with 191 partitions proved and none
+     - d43344b against 2b476a3
+     - not done, stopped at 4.3 GB with 1932 partitions proved and none
        failed
      - 2246
-     - 4
+     - 2
      -
      -
-     - 3.7 GB
+     - 4.3 GB
    * - C
      - full
-     - b21c14f against 2b476a3
+     - d43344b against 2b476a3
      - not run
      -
      -
@@ -2189,10 +2213,10 @@ and the result.
      -
      -
 
-The runs were made on an 8-core machine shared with other runs, and the two
-runs on commit d43344b ran at the same time. The peak
-memory is the largest sum of the resident memory of all processes of a run,
-sampled every 2 s outside the target. At the layout sizes every partition was
+The runs were made on an 8-core machine shared with other runs. The two runs
+on commit d43344b ran at the same time, and so did the two on commit 07b1be6.
+The peak memory is the largest sum of the resident memory of all processes of
+a run, sampled every 2 s outside the target. At the layout sizes every partition was
 proved by the SAT step. Commit 4794175 takes every size from parameters and
 has no size defines left in the package, so its run was made in a copy of
 that tree with this target added.
@@ -2206,15 +2230,22 @@ top holds an operand read list of 24 entries where the units drive and read 6,
 and the run shows that the current top is equivalent to that laid-out top. No
 net of either side was left unmatched.
 
-The full-size run of build R was stopped by hand. It had spent 90 s reading,
-45 s combining and 185 s partitioning the designs, each of which holds about
-259,000 cells after the arrays are mapped to flops, and in its first 310 s of
-proofs it had proved 191 of the 2246 partitions. The 12 wide partitions
-reached by then (the entries and write data of the dispatch queues, and the
-sub-warp records that the operand block passes to dispatch) had each run the SAT step to its 20 s limit and were waiting for
-``abc pdr``. At that rate the run would have taken more than an hour, and its
-peak memory of 3.7 GB left too little room beside a layout run on the same
-machine. Build C at full size was not run for the same reasons.
+The full-size check of build R has not been completed. Each design holds
+about 259,000 cells after the arrays are mapped to flops, and reading,
+combining and partitioning them takes about 5 minutes. A first run (RTL of
+commit b21c14f, 4 jobs) was stopped by hand after 700 s with 191 partitions
+proved, because it would have taken more than an hour beside a layout run on
+the same machine. Two later runs on commit d43344b, with 3 and then 2 jobs,
+were stopped when the memory of the run passed 4 GB, after 1934 and 1932
+partitions had been proved and none had failed. Both were stopped about 20 s
+after the SAT step had started on the pending-write counts of the scoreboard
+(``u_scoreboard.count_d`` and ``u_scoreboard.count_q``). The partition of
+``u_scoreboard.count_q`` alone, run by hand with ``abc pdr`` as the strategy
+runs it, passed in 678 s with 0.6 GB. In the last run 20 partitions had run the
+SAT step to its 20 s limit and were still waiting for ``abc pdr``, among them
+the entries and write data of the dispatch queues, the instruction buffer
+heads and the forwarded words of two collectors. Build C at full size was not
+run.
 
 Two faults, each applied to a copy of the tree, make the check fail on build
 R at the layout sizes. Row M030 of the mutant table (the scoreboard count

@@ -144,7 +144,7 @@ the test lists, and a kernel that misses a target it sets fails. The
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` (`doc/physical.rst`) | 2b476a3 (R), b21c14f (C) |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` | 2b476a3 (R), b21c14f (C) |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth` (`BUILD=c` for build C) | |
-| whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | d43344b |
+| whole top equivalent to that of commit 2b476a3 at the layout sizes, RAM model as a black box | equivalent | equivalent | equivalent | | `make equiv` | 07b1be6 |
 | CI wall and processor time in a clean clone, 8 cores | half an hour, 6,000 s of processor time | 1828 s and 5,320 s in all on commit b56add8, on a machine shared with other jobs: test 910 s (1933 s), then coverage 9 s (5 s) and mutants 909 s (2243 s), and beside them lint 180 s (20 s), elab 861 s (282 s) and formal 1770 s (837 s). Before the precompiled headers, 1229 s and 7,560 s (commit 37f61a0) (`doc/verification.rst`, CI) | | | `.ci/run` | |
 
 The seed sets of `make perf-seeds` give the lowest, median and highest figure
@@ -191,8 +191,8 @@ mapping header was split in two. For both builds, the whole top read into
 Yosys with `read_slang` and processed with `proc` and `opt_clean` before and
 after that change had the same cell counts by type and width, the same
 memories and the same public wires, and `make test` passed. `make equiv`
-proved the whole top of commit b21c14f, before that change, and of commit
-d43344b, after it, equivalent to that of commit 2b476a3 for builds R and C at
+proved the whole top of commits b21c14f and d43344b and of the current RTL
+(commit 07b1be6) equivalent to that of commit 2b476a3 for builds R and C at
 the layout sizes, with the RAM model as a black box (`doc/verification.rst`).
 
 Release 2.0 adds variant C (build C), on the RTL of commit b21c14f, whose
@@ -212,7 +212,7 @@ RTL).
 ## Known issues
 
 - `make synth` of build R at full size has not been run since commit 2b476a3. The RTL has changed since in form only (`Release status`).
-- `make equiv` has not been completed at full size. The run of build R was stopped after 700 s with 191 of its 2246 partitions proved and none failed, because it would have taken more than an hour, and build C was not run.
+- `make equiv` has not been completed at full size. The runs of build R were stopped, the last when its memory passed 4 GB with 1932 of its 2246 partitions proved and none failed, and build C was not run (`doc/verification.rst`).
 - Layout unit by unit has passed for `gzws_csr`, `gzws_launch` and `gzws_former` only (commit e7a3923), and the other seven units, among them the two with macros, have not been laid out alone.
 - A clean `.ci/run` on 8 jobs took 1828 s of wall time on commit b56add8, slightly above the aim of half an hour, on a machine that also ran a synthesis and a parameter sweep at low priority. Its 5,320 s of processor time meets the target of 6,000 s, with 680 s to spare, so a later addition to CI can exceed it. Most of the wall time is the formal stage (1770 s beside the test and mutant stages).
 - The collect-latency median at full writeback load is 3 on the one-row runs of both builds at seed 32 and at seeds 36 and 39 (build R) and 35 and 38 (build C), and 4 on the scattered runs of build C (3 at four collectors) at every seed, above the `perf_seeds_*` kernels' check of 2, because the higher one-row rate of the held fetch credits raised the bank traffic and a shorter read wait bound costs issue rate (`doc/verification.rst`, Issue-rate seed sets). These runs are known failures.
