@@ -900,3 +900,342 @@ provided that the units and the former meet two bounds:
 At the shipped sizes *W* = 129 + 561 (*Q* + 1) + 64 *B*, which is 1315 cycles
 for *B* = *Q* = 1. The bound holds for both builds. In build R, with one fetch
 group, no warp is ever outside the priority set.
+
+Load-store unit
+---------------
+
+The load-store unit ``gzws_lsu`` is a separate top that serves the issue
+stage's LSU dispatch and writeback ports. It takes one LSU sub-warp per cycle,
+groups the lanes of each sub-warp into accesses of one cache line each, serves
+loads from a non-blocking write-through L1 data cache and returns exactly one
+writeback record per sub-warp. Misses and every store go to the next memory
+level through one request port, and the answers come back through one response
+port. The unit has the issue stage's ``clk`` and ``rst_n``.
+
+A line is ``NUM_LANES`` 32-bit words (64 bytes at 16 lanes), aligned to its
+size. Addresses are 32-bit byte addresses, and the low two bits of every address
+are ignored, so every access is one word.
+
+LSU parameters
+~~~~~~~~~~~~~~
+
+``NUM_WARPS``, ``WARP_WIDTH``, ``NUM_LANES`` and ``NUM_REGS`` must equal those of
+the issue stage, because they size the dispatch and writeback records. The
+others size the cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``L1_SETS``
+     - 16 to 128, power of two
+     - 64
+     - cache sets
+   * - ``L1_WAYS``
+     - 2 to 8, power of two, ``L1_SETS`` x ``L1_WAYS`` at most 512
+     - 4
+     - ways per set
+   * - ``NUM_MSHRS``
+     - 4 to 32, power of two
+     - 32
+     - line reads outstanding (miss status holding registers)
+   * - ``MSHR_TARGETS``
+     - 2 to 16
+     - 8
+     - line accesses of loads waiting on one line read
+   * - ``NUM_SLOTS``
+     - 8 to 128, power of two
+     - 64
+     - sub-warps accepted whose record has not yet been returned
+   * - ``MEM_QUEUE_DEPTH``
+     - 2 to 8
+     - 4
+     - entries of the memory request queue
+
+The default cache holds 64 sets x 4 ways x 64 bytes (16 KB). Sizes outside the
+ranges elaborate with a warning.
+
+LSU ports
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - the issue stage's clock and reset
+   * - ``dispatch_valid``, ``dispatch_ready``
+     - in, out
+     - 1
+     - LSU sub-warp handshake
+   * - ``dispatch_subwarp``
+     - in
+     - ``dispatch_t``
+     - opcode, ``imm``, tag, lane valid, lane row; operand 0 is the base
+       address, operand 1 the store data
+   * - ``writeback_valid``, ``writeback_ready``
+     - out, in
+     - 1
+     - record handshake
+   * - ``writeback_record``
+     - out
+     - ``writeback_t``
+     - one record per accepted sub-warp
+   * - ``mem_request_valid``, ``mem_request_ready``
+     - out, in
+     - 1
+     - memory request handshake
+   * - ``mem_request``
+     - out
+     - ``mem_request_t``
+     - line read or line write
+   * - ``mem_response_valid``, ``mem_response_ready``
+     - in, out
+     - 1
+     - memory response handshake
+   * - ``mem_response``
+     - in
+     - ``mem_response_t``
+     - read data or write acknowledge
+   * - ``apb_*``
+     - 
+     - 
+     - APB3 register port, as the issue stage's, with the map of
+       :doc:`registers` (load-store unit chapter)
+   * - ``irq``
+     - out
+     - 1
+     - an enabled error bit is set
+
+.. list-table:: Memory records (``gzws_lsu_types.svh``)
+   :header-rows: 1
+
+   * - Record
+     - Field
+     - Width
+     - Meaning
+   * - ``mem_request_t``
+     - ``write``
+     - 1
+     - 1 for a line write, 0 for a line read
+   * - 
+     - ``line``
+     - ``LINE_W`` = 30 - log2(``NUM_LANES``)
+     - line address, the byte address divided by 4 x ``NUM_LANES``
+   * - 
+     - ``mshr``
+     - log2(``NUM_MSHRS``)
+     - read: identifier that the response returns; write: zero
+   * - 
+     - ``word_mask``
+     - ``NUM_LANES``
+     - write: the words of the line to write; read: zero
+   * - 
+     - ``data``
+     - ``NUM_LANES`` x 32
+     - write: word *w* of the line in element *w*; read: zero
+   * - ``mem_response_t``
+     - ``write``
+     - 1
+     - 1 for a write acknowledge, 0 for read data
+   * - 
+     - ``mshr``
+     - log2(``NUM_MSHRS``)
+     - read data: the identifier of the request; acknowledge: ignored
+   * - 
+     - ``error``
+     - 1
+     - the request failed
+   * - 
+     - ``data``
+     - ``NUM_LANES`` x 32
+     - read data: the line, word *w* in element *w*; acknowledge: ignored
+
+Every handshake is valid/ready: a transfer happens in a cycle with both high.
+A valid output stays high with its record unchanged until it is taken. The unit
+never makes ``dispatch_ready`` or ``mem_response_ready`` depend on the valid
+signal or record of the same cycle.
+
+Loads and stores
+~~~~~~~~~~~~~~~~
+
+The address of lane *l* is ``operand[0][l]`` + ``imm`` modulo 2\ :sup:`32`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Effect
+     - Record
+   * - 0x00
+     - LW
+     - each valid lane reads the word at its address
+     - ``data[l]`` is the word read by lane *l*; ``write`` = ``tag.dst_valid``
+   * - 0x01
+     - SW
+     - each valid lane writes ``operand[1][l]`` to the word at its address
+     - ``data`` zero; ``write`` = 0
+   * - others
+     - illegal
+     - no memory access; the OPCODE error is recorded
+     - ``data`` zero; ``write`` = ``tag.dst_valid``
+
+Every record carries the sub-warp's ``tag``, ``lane_valid`` and ``lane_row``
+unchanged, ``taken`` zero, and zero data in every invalid lane. A sub-warp with
+no valid lane makes no access and returns its record. Records return in any
+order, one per accepted sub-warp.
+
+Memory order
+~~~~~~~~~~~~
+
+Sub-warps take effect one at a time in the order ``dispatch`` accepted them. A
+load lane therefore returns the value of the last store accepted before its
+sub-warp that wrote its word, or the word's value in memory when no accepted
+store wrote it. When several lanes of one store write one word, the value of one
+of them is stored, and which one is free. This holds between warps as well as
+within one, so a store whose record has returned is seen by every load accepted
+after it. The exceptions are a read error (see `LSU errors`_), and memory that
+something other than this unit writes, which the unit never sees in lines that
+it holds until an invalidation.
+
+The cache is write-through with no allocation on a store miss: every store
+reaches memory as line writes, and a line is read from memory only for a load.
+
+Memory side
+~~~~~~~~~~~
+
+Each sub-warp is split into line accesses. The lowest valid lane not yet served
+leads an access, and every remaining valid lane whose address lies in the same
+line joins it, so a sub-warp whose lanes fall in *k* lines makes *k* accesses,
+in the order of their leading lanes. A store access makes one write request
+with the words its lanes write. A load access that misses makes at most one
+read request: accesses of any sub-warp, of any warp, to a line whose read is
+outstanding wait for that read, up to ``MSHR_TARGETS`` accesses per read, and
+the unit reads no line twice while one read of it is outstanding. At most
+``NUM_MSHRS`` reads are outstanding.
+
+Requests leave in the order in which the unit decided them, which is the memory
+order above. The memory side must keep these rules:
+
+* it performs requests to one line in the order it accepted them,
+* it returns exactly one response per request, in any order across requests,
+  with the ``mshr`` of the read it answers,
+* it may hold ``mem_request_ready`` low for any time, but must never hold a
+  response back until it accepts a later request.
+
+The unit may hold ``mem_response_ready`` low while it installs a line and
+serves the accesses waiting on it, and always raises it again without any
+action of the memory side. At most 255 writes are outstanding: a write waits in
+the queue while 255 acknowledges are owed.
+
+Invalidation and drain
+~~~~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to ``CONTROL.INVALIDATE`` invalidates the whole cache. The unit
+stops accepting sub-warps (``dispatch_ready`` falls within two cycles), waits
+until every accepted sub-warp has returned its record and no line read is
+outstanding, clears every line in one cycle and then accepts again. Loads
+accepted afterwards read memory again. ``STATUS.DRAINED`` is set when no
+sub-warp is in the unit, no request is queued or outstanding and every write
+has been acknowledged. Software polls it before it tells another agent that
+its stores are in memory.
+
+LSU errors
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - read response with ``error``
+     - every load lane waiting on the read gets zero data; the line is not
+       kept, so a later load reads it again; READ error recorded with the line
+       address
+   * - write acknowledge with ``error``
+     - WRITE error recorded
+   * - read response whose ``mshr`` names no outstanding read, or an
+       acknowledge with no write outstanding
+     - dropped; PROTOCOL error recorded
+   * - opcode other than LW and SW
+     - no access, the record returns with zero data; OPCODE error recorded
+
+Every record returns whatever errors occur, so the issue stage never waits on
+an error. The register manual gives the error record and the interrupt.
+
+Where LSU requests meet
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - store, then load of the same word, any warps
+     - the load returns the store's value (acceptance order)
+   * - two loads of one line while its read is outstanding
+     - one read; both are served when it returns
+   * - store to a line whose read is outstanding
+     - the write is queued behind the read, loads accepted before the store get
+       the data read, and the line is not kept; a load accepted after the store
+       waits for the read to finish, then reads the line again behind the write
+   * - several lanes of one store on one word
+     - one of their values is stored, which one is free
+   * - more loads on one outstanding read than ``MSHR_TARGETS``, more misses
+       than ``NUM_MSHRS``, every way of a set waiting on a read, or a full
+       request queue
+     - the unit waits; later sub-warps wait behind it
+   * - line install and an access to another line
+     - the install goes first, the access waits
+   * - several records ready in one cycle
+     - returned one per cycle, round-robin; the order is free
+   * - invalidation and reads outstanding
+     - the invalidation waits until every read has returned and been served
+
+LSU reset
+~~~~~~~~~
+
+Reset clears every control register, every line and every slot. The column RAMs
+of the data array are not reset and nothing depends on their contents before a
+line is installed. ``dispatch_ready``, ``writeback_valid``,
+``mem_request_valid`` and ``mem_response_ready`` are low while ``rst_n`` is low
+and rise no earlier than the first rising edge of ``clk`` after it rises, so a
+sub-warp or response presented in the first cycle after reset is taken one cycle
+later. Work in flight at reset is lost, and the memory side must be reset with
+the unit. The unit and the issue stage share their reset.
+
+LSU performance
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Stream
+     - Target
+   * - hit stream rate
+     - load sub-warps whose lanes read one line each, every line present,
+       ``writeback_ready`` always high
+     - 0.95 sub-warps per cycle or more, in and out
+   * - hit latency
+     - a load of one line that is present, into an idle unit, from the cycle
+       ``dispatch`` takes it to the cycle ``writeback_valid`` rises
+     - 8 cycles or less
+   * - line reads
+     - a load of a full warp (all sub-warps) with unit-stride or broadcast
+       addresses, on builds R and C
+     - one read per distinct line
+   * - issue-slot use with the issue stage
+     - 16 full warps, each looping over eight ALU instructions and one
+       unit-stride load that misses, memory latency uniform over 100 to 300
+       cycles, builds R and C
+     - 70 % of cycles or more

@@ -2,13 +2,15 @@ SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 GZWS_ROOT := $(abspath $(SYN_DIR)/..)
 GZWS_BUILD ?= r
 include $(GZWS_ROOT)/rtl/gzws_params.mk
-GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_ROOT)/rtl/gzws.f)
+# build lsu is the load-store unit at its default sizes
+GZWS_LSU := $(filter lsu,$(GZWS_BUILD))
+GZWS_FILE_LIST_ITEMS := $(shell cat $(GZWS_ROOT)/rtl/$(if $(GZWS_LSU),gzws_lsu.f,gzws.f))
 
 export PLATFORM = asap7
 # a unit other than gzws_top can be taken alone, for layout unit by unit
-GZWS_UNIT ?= gzws_top
+GZWS_UNIT ?= $(if $(GZWS_LSU),gzws_lsu,gzws_top)
 export DESIGN_NAME = $(GZWS_UNIT)
-export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)$(if $(filter layout,$(GZWS_SIZE)),_layout)$(patsubst gzws_%,_%,$(filter-out gzws_top,$(GZWS_UNIT)))
+export DESIGN_NICKNAME = gzws_$(GZWS_BUILD)$(if $(filter layout,$(GZWS_SIZE)),_layout)$(patsubst gzws_%,_%,$(filter-out gzws_top gzws_lsu,$(GZWS_UNIT)))
 
 # the synthesis RAM wrapper replaces the behavioral model
 export VERILOG_FILES = $(addprefix $(GZWS_ROOT)/,$(filter-out rtl/gzws_ram_1rw.sv,$(filter %.sv,$(GZWS_FILE_LIST_ITEMS)))) \
@@ -23,14 +25,14 @@ GZWS_PARAMETERS = $(call gzws_merge_params,$(GZWS_DEFAULTS),$(call gzws_merge_pa
 	$(GZWS_PARAMS_$(GZWS_BUILD)),$(if $(filter layout,$(GZWS_SIZE)),$(GZWS_PARAMS_layout))))
 GZWS_GROUP_SIZE = $(if $(filter GROUP_SIZE=%,$(GZWS_PARAMETERS)),,\
 	GROUP_SIZE=$(patsubst NUM_WARPS=%,%,$(filter NUM_WARPS=%,$(GZWS_PARAMETERS))))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,\
-	$(call gzws_slang_params,$(GZWS_PARAMETERS) $(GZWS_GROUP_SIZE))))
+export VERILOG_TOP_PARAMS = $(if $(GZWS_LSU),,$(subst =, ,$(patsubst -G%,%,\
+	$(call gzws_slang_params,$(GZWS_PARAMETERS) $(GZWS_GROUP_SIZE)))))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# register banks and stack RAM
+# register banks, stack RAM and the columns of the load-store unit's data array
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export GDS_ALLOW_EMPTY = fake.*
