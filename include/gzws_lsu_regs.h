@@ -1,0 +1,100 @@
+#ifndef GZWS_LSU_REGS_H
+#define GZWS_LSU_REGS_H
+
+/* register offsets */
+#define GZWS_LSU_ID_OFFSET                      0x000u
+#define GZWS_LSU_VERSION_OFFSET                 0x004u
+#define GZWS_LSU_CONFIG0_OFFSET                 0x008u
+#define GZWS_LSU_CONFIG1_OFFSET                 0x00Cu
+#define GZWS_LSU_CONTROL_OFFSET                 0x010u
+#define GZWS_LSU_STATUS_OFFSET                  0x014u
+#define GZWS_LSU_ERROR_STATUS_OFFSET            0x020u
+#define GZWS_LSU_ERROR_ADDRESS_OFFSET           0x024u
+#define GZWS_LSU_ERROR_OFFSET                   0x030u
+#define GZWS_LSU_IRQ_ENABLE_OFFSET              0x034u
+#define GZWS_LSU_LOADS_OFFSET                   0x040u
+#define GZWS_LSU_STORES_OFFSET                  0x044u
+#define GZWS_LSU_ACCESSES_OFFSET                0x048u
+#define GZWS_LSU_HITS_OFFSET                    0x04Cu
+#define GZWS_LSU_MERGES_OFFSET                  0x050u
+#define GZWS_LSU_MISSES_OFFSET                  0x054u
+#define GZWS_LSU_STALL_INSTALL_OFFSET           0x058u
+#define GZWS_LSU_STALL_FILL_OFFSET              0x05Cu
+#define GZWS_LSU_STALL_NO_INSTALL_OFFSET        0x060u
+#define GZWS_LSU_STALL_TARGETS_OFFSET           0x064u
+#define GZWS_LSU_STALL_MSHRS_OFFSET             0x068u
+#define GZWS_LSU_STALL_WAYS_OFFSET              0x06Cu
+#define GZWS_LSU_STALL_QUEUE_OFFSET             0x070u
+
+/* identification */
+#define GZWS_LSU_ID_VALUE                       0x475A4C53u
+#define GZWS_LSU_VERSION_VALUE                  0x00010000u
+#define GZWS_LSU_VERSION_MAJOR_SHIFT            16u
+#define GZWS_LSU_VERSION_MAJOR_MASK             0xFFFF0000u
+#define GZWS_LSU_VERSION_MINOR_SHIFT            0u
+#define GZWS_LSU_VERSION_MINOR_MASK             0x0000FFFFu
+
+/* CONFIG0 */
+#define GZWS_LSU_CONFIG0_L1_SETS_SHIFT          0u
+#define GZWS_LSU_CONFIG0_L1_SETS_MASK           0x000000FFu
+#define GZWS_LSU_CONFIG0_L1_WAYS_SHIFT          8u
+#define GZWS_LSU_CONFIG0_L1_WAYS_MASK           0x0000FF00u
+#define GZWS_LSU_CONFIG0_NUM_MSHRS_SHIFT        16u
+#define GZWS_LSU_CONFIG0_NUM_MSHRS_MASK         0x00FF0000u
+#define GZWS_LSU_CONFIG0_MSHR_TARGETS_SHIFT     24u
+#define GZWS_LSU_CONFIG0_MSHR_TARGETS_MASK      0xFF000000u
+
+/* CONFIG1 */
+#define GZWS_LSU_CONFIG1_NUM_SLOTS_SHIFT        0u
+#define GZWS_LSU_CONFIG1_NUM_SLOTS_MASK         0x000000FFu
+#define GZWS_LSU_CONFIG1_MEM_QUEUE_DEPTH_SHIFT  8u
+#define GZWS_LSU_CONFIG1_MEM_QUEUE_DEPTH_MASK   0x0000FF00u
+#define GZWS_LSU_CONFIG1_NUM_LANES_SHIFT        16u
+#define GZWS_LSU_CONFIG1_NUM_LANES_MASK         0x00FF0000u
+#define GZWS_LSU_CONFIG1_NUM_WARPS_SHIFT        24u
+#define GZWS_LSU_CONFIG1_NUM_WARPS_MASK         0xFF000000u
+
+/* CONTROL, reads as zero */
+#define GZWS_LSU_CONTROL_INVALIDATE_SHIFT       0u
+#define GZWS_LSU_CONTROL_INVALIDATE_MASK        0x00000001u
+
+/* STATUS */
+#define GZWS_LSU_STATUS_BUSY_SHIFT              0u
+#define GZWS_LSU_STATUS_BUSY_MASK               0x00000001u
+#define GZWS_LSU_STATUS_INVALIDATING_SHIFT      1u
+#define GZWS_LSU_STATUS_INVALIDATING_MASK       0x00000002u
+#define GZWS_LSU_STATUS_DRAINED_SHIFT           2u
+#define GZWS_LSU_STATUS_DRAINED_MASK            0x00000004u
+
+/* ERROR_STATUS, VALID and OVERFLOW are write-one-to-clear */
+#define GZWS_LSU_ERROR_STATUS_VALID_SHIFT       0u
+#define GZWS_LSU_ERROR_STATUS_VALID_MASK        0x00000001u
+#define GZWS_LSU_ERROR_STATUS_OVERFLOW_SHIFT    1u
+#define GZWS_LSU_ERROR_STATUS_OVERFLOW_MASK     0x00000002u
+#define GZWS_LSU_ERROR_STATUS_CAUSE_SHIFT       4u
+#define GZWS_LSU_ERROR_STATUS_CAUSE_MASK        0x00000070u
+#define GZWS_LSU_ERROR_CAUSE_NONE               0u
+#define GZWS_LSU_ERROR_CAUSE_READ               1u
+#define GZWS_LSU_ERROR_CAUSE_WRITE              2u
+#define GZWS_LSU_ERROR_CAUSE_PROTOCOL           3u
+#define GZWS_LSU_ERROR_CAUSE_OPCODE             4u
+
+/* ERROR, write-one-to-clear */
+#define GZWS_LSU_ERROR_READ_SHIFT               0u
+#define GZWS_LSU_ERROR_READ_MASK                0x00000001u
+#define GZWS_LSU_ERROR_WRITE_SHIFT              1u
+#define GZWS_LSU_ERROR_WRITE_MASK               0x00000002u
+#define GZWS_LSU_ERROR_PROTOCOL_SHIFT           2u
+#define GZWS_LSU_ERROR_PROTOCOL_MASK            0x00000004u
+#define GZWS_LSU_ERROR_OPCODE_SHIFT             3u
+#define GZWS_LSU_ERROR_OPCODE_MASK              0x00000008u
+#define GZWS_LSU_ERROR_ALL_MASK                 0x0000000Fu
+
+/* IRQ_ENABLE, one bit per ERROR bit */
+#define GZWS_LSU_IRQ_ENABLE_READ_MASK           0x00000001u
+#define GZWS_LSU_IRQ_ENABLE_WRITE_MASK          0x00000002u
+#define GZWS_LSU_IRQ_ENABLE_PROTOCOL_MASK       0x00000004u
+#define GZWS_LSU_IRQ_ENABLE_OPCODE_MASK         0x00000008u
+#define GZWS_LSU_IRQ_ENABLE_RESET_VALUE         0x0000000Fu
+
+#endif
