@@ -109,6 +109,7 @@ module gzws_lsu_csr
 
   // register state
   logic                                invalidating_q;
+  logic                                invalidate_armed_q;
   logic                                error_valid_q;
   logic                                error_overflow_q;
   error_cause_e                        error_cause_q;
@@ -215,14 +216,20 @@ module gzws_lsu_csr
   // invalidation
   assign units_idle = !addr_csr_busy && !gather_csr_busy && !mshr_csr_busy && !fill_csr_busy;
   assign invalidate_start = write_control && apb_pwdata[CONTROL_INVALIDATE] && !invalidating_q;
-  assign csr_tags_invalidate = invalidating_q && units_idle;
+  assign csr_tags_invalidate = invalidate_armed_q && units_idle;
   assign csr_addr_hold = invalidating_q;
 
+  // A sub-warp taken in the first cycle of the hold is not yet seen as busy, so the clear
+  // waits for the second cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      invalidating_q <= 1'b0;
-    end else if (invalidate_start || csr_tags_invalidate) begin
-      invalidating_q <= invalidate_start;
+      invalidating_q     <= 1'b0;
+      invalidate_armed_q <= 1'b0;
+    end else begin
+      if (invalidate_start || csr_tags_invalidate) begin
+        invalidating_q <= invalidate_start;
+      end
+      invalidate_armed_q <= invalidating_q && !csr_tags_invalidate;
     end
   end
 

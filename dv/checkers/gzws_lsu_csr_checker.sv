@@ -103,7 +103,8 @@ module gzws_lsu_csr_checker
 
   a_invalidate_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_tags_invalidate == (invalidating_q && units_idle));
+    csr_tags_invalidate == (invalidating_q && $past(invalidating_q) && !$past(csr_tags_invalidate)
+        && units_idle));
 
   a_invalidate_ends :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -129,6 +129,7 @@ module tb_gzws_lsu_csr
   word_t          model_prdata;
   bit             model_pslverr;
   bit             model_invalidating;
+  bit             model_armed;
   bit             model_valid;
   bit             model_overflow;
   int             model_cause;
@@ -155,6 +156,7 @@ module tb_gzws_lsu_csr
     model_prdata = '0;
     model_pslverr = 1'b0;
     model_invalidating = 1'b0;
+    model_armed = 1'b0;
     model_valid = 1'b0;
     model_overflow = 1'b0;
     model_cause = 0;
@@ -276,11 +278,13 @@ module tb_gzws_lsu_csr
     model_outcome = tags_csr_outcome;
 
     // invalidation
-    if (model_invalidating && units_idle()) begin
+    if (model_armed && units_idle()) begin
       seen_invalidations++;
       model_invalidating = 1'b0;
-    end else if (write && offset == OFFSET_CONTROL && apb_pwdata[0]) begin
-      model_invalidating = 1'b1;
+      model_armed = 1'b0;
+    end else begin
+      model_armed = model_invalidating;
+      if (write && offset == OFFSET_CONTROL && apb_pwdata[0]) model_invalidating = 1'b1;
     end
 
     // bus
@@ -319,10 +323,10 @@ module tb_gzws_lsu_csr
     end
     expect_true(irq == model_irq, $sformatf("irq %0b, expected %0b", irq, model_irq));
     expect_true(csr_addr_hold == model_invalidating, "csr_addr_hold is not the invalidating state");
-    expect_true(csr_tags_invalidate == (model_invalidating && units_idle()), $sformatf(
+    expect_true(csr_tags_invalidate == (model_armed && units_idle()), $sformatf(
                 "csr_tags_invalidate %0b, expected %0b",
                 csr_tags_invalidate,
-                model_invalidating && units_idle()
+                model_armed && units_idle()
                 ));
   endfunction
 
@@ -705,15 +709,16 @@ module tb_gzws_lsu_csr
     memq_csr_busy = 1'b0;
     expect_read(OFFSET_STATUS, 32'h4);
 
-    // idle unit: the pulse comes in the first cycle after the command
+    // idle unit: the pulse comes in the second cycle of the hold
     apb_write(OFFSET_CONTROL, 32'h0);
     expect_true(!csr_addr_hold, "a write of zero started an invalidation");
     fork
       apb_write(OFFSET_CONTROL, 32'h1);
       begin
-        repeat (2) cycle();
+        repeat (3) cycle();
         #1;
         expect_true(csr_addr_hold && csr_tags_invalidate, "idle unit not invalidated at once");
+        cycle();
       end
     join
     expect_true(!csr_addr_hold, "hold after an idle invalidation");
