@@ -57,6 +57,19 @@ module gzws_lsu_addr_checker
     end
   end
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop rather than by $past(rst_n).
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // input buffer
   a_push_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> !buffer_full);
@@ -65,14 +78,12 @@ module gzws_lsu_addr_checker
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_ready |-> buffer_count <= 2'd1);
 
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> dispatch_ready == (!$past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> dispatch_ready == (!$past(
       csr_addr_hold
   ) && buffer_count <= 2'd1 && slot_free_count_q > FREE_COUNT_W'(buffer_count)));
 
   a_ready_low_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !dispatch_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_reset_q |-> !dispatch_ready);
 
   a_head_leaves_when_possible :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,13 +130,13 @@ module gzws_lsu_addr_checker
   // address register
   a_b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    addr_coalesce_valid_b && !coalesce_addr_ready_b |=> addr_coalesce_valid_b && $stable(
+    addr_coalesce_valid_b && !coalesce_addr_ready_b ##1 out_of_reset_q |-> addr_coalesce_valid_b && $stable(
       addr_coalesce_subwarp_b
   ));
 
   a_alloc_into_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-    addr_gather_alloc_valid_a |=> addr_coalesce_valid_b && addr_coalesce_subwarp_b.slot == $past(
+    addr_gather_alloc_valid_a ##1 out_of_reset_q |-> addr_coalesce_valid_b && addr_coalesce_subwarp_b.slot == $past(
       addr_gather_alloc_slot_a
   ));
 
@@ -145,9 +156,7 @@ module gzws_lsu_addr_checker
 
   // status
   a_accept_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> addr_csr_accept_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> addr_csr_accept_valid == $past(
       dispatch_valid && dispatch_ready
   ));
 
@@ -159,9 +168,7 @@ module gzws_lsu_addr_checker
   cover property (@(posedge clk) disable iff (!rst_n) buffer_full);
 
   c_ready_low_for_slots :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !dispatch_ready && !$past(
+  cover property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && !dispatch_ready && !$past(
       csr_addr_hold
   ) && buffer_count == 2'd0);
 

@@ -85,10 +85,23 @@ module gzws_lsu_coalesce_checker
     end
   end
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // handshakes
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coalesce_tags_valid_c && !tags_coalesce_ready |=> coalesce_tags_valid_c && $stable(
+    coalesce_tags_valid_c && !tags_coalesce_ready ##1 out_of_reset_q |-> coalesce_tags_valid_c && $stable(
       coalesce_tags_access_c
   ));
 

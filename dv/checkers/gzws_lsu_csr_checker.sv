@@ -13,8 +13,7 @@ module gzws_lsu_csr_checker
     parameter int NUM_SLOTS,
     parameter int NUM_COUNTERS,
     parameter int NUM_ERROR_EVENTS,
-    `include "gzws_types.svh"
-    ,
+    `include "gzws_types.svh",
     `include "gzws_lsu_types.svh"
 ) (
     input logic                                            clk,
@@ -54,14 +53,27 @@ module gzws_lsu_csr_checker
 
   assign units_idle = !addr_csr_busy && !gather_csr_busy && !mshr_csr_busy && !fill_csr_busy;
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // bus protocol
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && !apb_penable |=> apb_psel && apb_penable);
+    apb_psel && !apb_penable ##1 out_of_reset_q |-> apb_psel && apb_penable);
 
   a_transfer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && !(apb_penable && apb_pready) |=>
+    apb_psel && !(apb_penable && apb_pready) ##1 out_of_reset_q |->
       $stable(
       apb_paddr
   ) && $stable(
@@ -72,13 +84,13 @@ module gzws_lsu_csr_checker
 
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable);
+    apb_psel && apb_penable && !apb_pready ##1 out_of_reset_q |-> apb_psel && apb_penable);
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready ##1 out_of_reset_q |-> !apb_pready);
 
   a_one_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,16 +115,19 @@ module gzws_lsu_csr_checker
 
   a_invalidate_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_tags_invalidate == (invalidating_q && $past(invalidating_q) && !$past(csr_tags_invalidate)
-        && units_idle));
+    csr_tags_invalidate == (invalidating_q && $past(
+      invalidating_q
+  ) && !$past(
+      csr_tags_invalidate
+  ) && units_idle));
 
   a_invalidate_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_tags_invalidate |=> !invalidating_q && !csr_tags_invalidate);
+    csr_tags_invalidate ##1 out_of_reset_q |-> !invalidating_q && !csr_tags_invalidate);
 
   a_invalidating_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    invalidating_q && !csr_tags_invalidate |=> invalidating_q);
+    invalidating_q && !csr_tags_invalidate ##1 out_of_reset_q |-> invalidating_q);
 
   // error record
   a_error_fields_cleared :
@@ -129,7 +144,7 @@ module gzws_lsu_csr_checker
 
   a_error_record_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    error_valid_q && !(write_error_status && apb_pwdata[0]) |=>
+    error_valid_q && !(write_error_status && apb_pwdata[0]) ##1 out_of_reset_q |->
       error_valid_q && $stable(
       error_cause_q
   ) && $stable(
@@ -137,15 +152,15 @@ module gzws_lsu_csr_checker
   ));
 
   a_error_recorded :
-  assert property (@(posedge clk) disable iff (!rst_n) error_events != '0 |=> error_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) error_events != '0 ##1 out_of_reset_q |-> error_valid_q);
 
   a_error_several_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !$onehot0(
       error_events
-  ) |=> error_overflow_q);
+  ) ##1 out_of_reset_q |-> error_overflow_q);
 
   a_error_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) error_set != '0 |=> (error_q & $past(
+  assert property (@(posedge clk) disable iff (!rst_n) error_set != '0 ##1 out_of_reset_q |-> (error_q & $past(
       error_set
   )) == $past(
       error_set
@@ -160,11 +175,11 @@ module gzws_lsu_csr_checker
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     a_counter_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
-      write && counter_selected[index] |=> counter_q[index] == '0);
+      write && counter_selected[index] ##1 out_of_reset_q |-> counter_q[index] == '0);
 
     a_counter_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(write && counter_selected[index]) |=>
+      !(write && counter_selected[index]) ##1 out_of_reset_q |->
         counter_q[index] == $past(
         counter_q[index]
     ) + DATA_W'($past(

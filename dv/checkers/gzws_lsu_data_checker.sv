@@ -37,6 +37,19 @@ module gzws_lsu_data_checker
 
   assign request_serve = request_valid && request.serve;
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // one requester per cycle
   a_one_requester :
   assert property (@(posedge clk) disable iff (!rst_n) !(tags_data_valid_d && fill_data_valid_d));
@@ -64,17 +77,17 @@ module gzws_lsu_data_checker
   // S follows D by one cycle
   a_serve_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-    request_serve |=> data_gather_serve_valid_s && data_gather_serve_s.target == $past(
+    request_serve ##1 out_of_reset_q |-> data_gather_serve_valid_s && data_gather_serve_s.target == $past(
       request.target
   ));
 
   a_no_serve :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !request_serve |=> !data_gather_serve_valid_s);
+    !request_serve ##1 out_of_reset_q |-> !data_gather_serve_valid_s);
 
   a_serve_words :
   assert property (@(posedge clk) disable iff (!rst_n)
-    request_serve && request.serve_words |=> data_gather_serve_s.line_data == $past(
+    request_serve && request.serve_words ##1 out_of_reset_q |-> data_gather_serve_s.line_data == $past(
       request.words
   ));
 

@@ -65,17 +65,28 @@ module gzws_lsu_fill_checker
     end
   end
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop rather than by $past(rst_n).
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // response port
   a_ready_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) mem_response_ready |-> !fill_busy);
 
   a_ready_after_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !fill_busy |-> mem_response_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && !fill_busy |-> mem_response_ready);
 
   a_take_loads_register :
-  assert property (@(posedge clk) disable iff (!rst_n) read_take |=> fill_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) read_take ##1 out_of_reset_q |-> fill_busy);
 
   a_ack_registered :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 fill_memq_ack_valid == $past(
@@ -100,9 +111,7 @@ module gzws_lsu_fill_checker
 
   // data array
   a_hold_before_use :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && fill_data_valid_d |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && fill_data_valid_d |-> $past(
       fill_tags_d_hold
   ));
 
@@ -120,14 +129,14 @@ module gzws_lsu_fill_checker
   // way left by the install
   a_no_install_not_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_tags_install_valid && mshr_fill_no_install |=> way_state[$past(
+    fill_tags_install_valid && mshr_fill_no_install ##1 out_of_reset_q |-> way_state[$past(
       fill_tags_install_set
   )][$past(
       fill_tags_install_way
   )] != WAY_VALID);
 
   a_install_state :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_tags_install_valid |=> way_state[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) fill_tags_install_valid ##1 out_of_reset_q |-> way_state[$past(
       fill_tags_install_set
   )][$past(
       fill_tags_install_way

@@ -113,10 +113,23 @@ module gzws_lsu_gather_checker
     end
   end
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // writeback handshake
   a_writeback_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    writeback_valid && !writeback_ready |=> writeback_valid && $stable(
+    writeback_valid && !writeback_ready ##1 out_of_reset_q |-> writeback_valid && $stable(
       writeback_record
   ));
 
@@ -189,11 +202,11 @@ module gzws_lsu_gather_checker
   // progress
   a_pick_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !pick_valid_q && complete_q != '0 |=> pick_valid_q);
+    !pick_valid_q && complete_q != '0 ##1 out_of_reset_q |-> pick_valid_q);
 
   a_pick_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_q && !writeback_valid |=> writeback_valid);
+    pick_valid_q && !writeback_valid ##1 out_of_reset_q |-> writeback_valid);
 
   // round-robin return, so a complete slot waits for at most NUM_SLOTS other returns, one
   // of them the record already in the writeback register

@@ -44,6 +44,19 @@ module gzws_lsu_memq_checker
   // assertions are disabled by the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // pushes from T
   a_push_with_space :
   assert property (@(posedge clk) disable iff (!rst_n) tags_memq_push_valid_t |-> memq_tags_space);
@@ -79,7 +92,7 @@ module gzws_lsu_memq_checker
   // request handshake
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_request_valid && !mem_request_ready |=> mem_request_valid && $stable(
+    mem_request_valid && !mem_request_ready ##1 out_of_reset_q |-> mem_request_valid && $stable(
       mem_request
   ));
 

@@ -159,6 +159,19 @@ module gzws_lsu_mshr_checker
     end
   end
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   a_pending_way_owned :
   assert property (@(posedge clk) disable iff (!rst_n) !pending_unowned);
 
@@ -192,7 +205,7 @@ module gzws_lsu_mshr_checker
 
   a_free_pick_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tags_mshr_alloc_valid_t |=> !mshr_tags_free_valid || mshr_tags_free_index != $past(
+    tags_mshr_alloc_valid_t ##1 out_of_reset_q |-> !mshr_tags_free_valid || mshr_tags_free_index != $past(
       tags_mshr_alloc_t.index
   ));
 

@@ -80,14 +80,25 @@ module gzws_lsu_tags_checker
     end
   end
 
+  // Set at the first edge after a reset, however short. Verilator does not always disable a
+  // property at an edge inside a reset that began within the cycle, so every property that
+  // looks back across a reset is gated by this flop rather than by $past(rst_n).
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // buffer before T
   a_ready_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) tags_coalesce_ready |-> buffer_count <= 2'd1);
 
   a_ready_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> tags_coalesce_ready == (buffer_count <= 2'd1));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> tags_coalesce_ready == (buffer_count <= 2'd1));
 
   a_buffer_range :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 2'd2);
@@ -102,7 +113,7 @@ module gzws_lsu_tags_checker
   )));
 
   a_stalled_head_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> buffer_count != '0 && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) stalled ##1 out_of_reset_q |-> buffer_count != '0 && $stable(
       lookup_access
   ));
 
