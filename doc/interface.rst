@@ -1185,9 +1185,12 @@ Where LSU requests meet
    * - two loads of one line while its read is outstanding
      - one read; both are served when it returns
    * - store to a line whose read is outstanding
-     - the write is queued behind the read, loads accepted before the store get
-       the data read, and the line is not kept; a load accepted after the store
-       waits for the read to finish, then reads the line again behind the write
+     - the store never waits for the read, and its write is queued behind it.
+       Loads accepted before the store get the data read. Loads accepted after
+       it get the stored value, either from a second read behind the write or,
+       when the line was installed before the store reached it, from the line
+       that the store updated. Which of the two happens depends on the cycle
+       and is free.
    * - several lanes of one store on one word
      - one of their values is stored, which one is free
    * - more loads on one outstanding read than ``MSHR_TARGETS``, more misses
