@@ -403,3 +403,92 @@ merged.
        release of that warp, so no credit of the old stream is presented
        after it.
      - assertion ``a_credits_bounded`` (credits of a warp never exceed two)
+
+Review of the load-store unit plan
+----------------------------------
+
+The load-store unit's plan was reviewed before its design by one reviewer who
+had the requirements, the plan and the issue stage's dispatch, writeback,
+ordering and barrier rules (DR40 to DR44). The protocol models then found a
+fault in the fill timing that the plan left open (DR45) and a reading of the
+no-install rule that loses a store (DR46). Test names are tests of
+``dv/tests/lsu_tests.list`` (``make test`` reports them as ``lsu-NAME``) and
+assertions and cover points of the bound checkers ``dv/checkers/gzws_lsu_*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR40
+     - A load hit, a store miss and an illegal opcode accepted in cycles 0, 2
+       and 3 complete in one cycle, from S, T and C. A completion queue with
+       one write port drops one of them, and its record never returns.
+     - serious
+     - Each slot has a complete bit, set from S, T and C in the same cycle,
+       and R picks among them round-robin.
+     - ``back_to_back``; cover points ``c_load_and_store`` and
+       ``c_three_completions``; assertion ``a_round_robin_bound``
+   * - DR41
+     - With every register from A to T full, a ready computed from T's
+       outcome runs through the set select, the tag compares and the merge
+       count to about 1,500 hold enables and out of the block, past 2.5 ns.
+       A ready registered behind one input register halves the rate.
+     - serious
+     - ``dispatch_ready`` is a flop of the input buffer and the free-slot
+       count, a two-entry buffer sits before T with a registered ready, and
+       the target count and no-install bit are copied into the way state.
+     - ``perf_hit_rate`` (0.95 sub-warps per cycle or more); ``make synth
+       BUILDS=lsu`` timing; assertions ``a_ready_rule`` and
+       ``a_ready_registered``
+   * - DR42
+     - An MSHR with two targets still serves its second target after its
+       way is VALID, so "each busy MSHR owns one PENDING way" is false.
+     - minor
+     - MSHRs are WAITING and then SERVING, and the invariants are stated over
+       WAITING MSHRs.
+     - assertions of ``gzws_lsu_mshr_checker`` and
+       ``gzws_lsu_tags_checker`` (ownership, reads outstanding); the formal
+       proofs are not written yet
+   * - DR43
+     - At 256 sets of 8 ways the flop tags are about 51,000 flops behind a
+       256:1 select, which cannot be a one-cycle T.
+     - minor
+     - ``L1_SETS`` at most 128 and ``L1_SETS`` x ``L1_WAYS`` at most 512.
+     - range check of ``gzws_lsu`` at elaboration; the sweep of the LSU's
+       ranges and synthesis at the largest point have not been run
+   * - DR44
+     - Every thread loads a line and stores another word of it. The load
+       makes the line PENDING, and a store that stalls on it holds T for the
+       whole memory latency, so every other warp waits.
+     - serious
+     - A store to a PENDING line queues its write and marks the MSHR
+       no-install. The fill serves the older merged loads and leaves the way
+       INVALID. Only a load of that line behind the store waits for the fill.
+     - ``model_sixteen_warps_pending_line`` (store records return while the
+       read is held, no stall counted); ``model_load_behind_store``;
+       ``barrier_order``; the Murphi models
+   * - DR45
+     - The fill register is loaded at the end of the cycle that takes a read
+       response. A hit in T in that cycle reads the fill as idle and goes to
+       D in the next cycle, where an install in the first cycle after the
+       response also uses D.
+     - serious
+     - The install uses D two cycles after the response. In the cycle
+       between, the fill holds D and T sends no access that needs it.
+     - ``model_install_meets_hit`` (release swept over 11 cycles); assertion
+       that the fill and T never drive D in one cycle
+   * - DR46
+     - A store reaches T after the response is taken and before the install.
+       If the fill took the no-install bit when it took the response, the
+       install sets the way VALID with data older than the store.
+     - serious
+     - The install reads the MSHR's no-install bit in the install cycle. A
+       store that meets the install cycle itself waits one cycle.
+     - ``model_store_before_install``, ``model_store_in_install`` (release
+       swept over 21 cycles); assertion that a no-install fill never leaves
+       its way VALID
