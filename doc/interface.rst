@@ -1143,8 +1143,9 @@ Invalidation and drain
 Writing 1 to ``CONTROL.INVALIDATE`` invalidates the whole cache. The unit
 stops accepting sub-warps (``dispatch_ready`` falls within two cycles), waits
 until every accepted sub-warp has returned its record and no line read is
-outstanding, clears every line in one cycle and then accepts again. Loads
-accepted afterwards read memory again. ``STATUS.DRAINED`` is set when no
+outstanding, clears every line in one cycle and then accepts again. Writes
+may still be queued or unacknowledged at that time. Loads accepted afterwards
+read memory again, behind those writes. ``STATUS.DRAINED`` is set when no
 sub-warp is in the unit, no request is queued or outstanding and every write
 has been acknowledged. Software polls it before it tells another agent that
 its stores are in memory.
@@ -1162,7 +1163,8 @@ LSU errors
        kept, so a later load reads it again; READ error recorded with the line
        address
    * - write acknowledge with ``error``
-     - WRITE error recorded
+     - WRITE error recorded; the words of that write are undefined in memory,
+       and a line that the unit holds may keep the stored values
    * - read response whose ``mshr`` names no outstanding read, or an
        acknowledge with no write outstanding
      - dropped; PROTOCOL error recorded
