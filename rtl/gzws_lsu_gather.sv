@@ -133,14 +133,14 @@ module gzws_lsu_gather
   assign leaving = pick_valid_q && (!writeback_valid_q || writeback_ready);
   assign leaving_slots = leaving ? pick_q : '0;
   assign pick_load = !pick_valid_q || leaving;
-
-  // a slot stays busy until the issue stage takes its record
-  assign returned = writeback_valid_q && writeback_ready;
-  assign returned_slots = returned ? slots_t'(1) << writeback_slot_q : '0;
   assign candidates = (complete_q | serve_complete) & ~pick_q;
   assign above_last = prefix_or(last_pick_q) << 1;
   assign masked_candidates = candidates & above_last;
   assign grant = (masked_candidates != '0) ? lowest(masked_candidates) : lowest(candidates);
+
+  // a slot stays busy until the issue stage takes its record
+  assign returned = writeback_valid_q && writeback_ready;
+  assign returned_slots = returned ? slots_t'(1) << writeback_slot_q : '0;
 
   // slot rows, lanes that never arrived read as zero
   always_comb begin
@@ -224,6 +224,7 @@ module gzws_lsu_gather
     if (!rst_n) begin
       writeback_valid_q  <= 1'b0;
       writeback_record_q <= '0;
+      writeback_slot_q   <= '0;
     end else if (!writeback_valid_q || writeback_ready) begin
       writeback_valid_q <= pick_valid_q;
       if (pick_valid_q) begin

@@ -237,6 +237,9 @@ module tb_gzws_lsu_gather
                     "line data in S for slot %0d", serve_expected_value.target.slot));
       end
 
+      // a slot is freed when the issue stage takes its record, so NUM_SLOTS bounds what is in flight
+      expect_true(gather_addr_free_valid == (writeback_valid && writeback_ready),
+                  "slot freed apart from the writeback handshake");
       if (gather_addr_free_valid) begin
         int slot;
         slot = int'(gather_addr_free_slot);
