@@ -30,6 +30,9 @@ export VERILOG_TOP_PARAMS = $(if $(GZWS_LSU),,$(subst =, ,$(patsubst -G%,%,\
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# The tags and the MSHR target lists of the load-store unit are flop arrays of up to 6 kbit,
+# which the flow's memory check would otherwise refuse.
+export SYNTH_MEMORY_MAX_BITS = $(if $(GZWS_LSU),8192,4096)
 export SYNTH_ARGS = -noabc
 
 # register banks, stack RAM and the columns of the load-store unit's data array
