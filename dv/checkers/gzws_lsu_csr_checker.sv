@@ -167,7 +167,7 @@ module gzws_lsu_csr_checker
   ));
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_of_reset_q |-> irq == $past(
       (error_q & irq_enable_q) != '0
   ));
 

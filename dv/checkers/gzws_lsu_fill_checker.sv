@@ -89,7 +89,7 @@ module gzws_lsu_fill_checker
   assert property (@(posedge clk) disable iff (!rst_n) read_take ##1 out_of_reset_q |-> fill_busy);
 
   a_ack_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 fill_memq_ack_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_of_reset_q |-> fill_memq_ack_valid == $past(
       ack_take
   ) && fill_memq_ack_error == $past(
       ack_take && mem_response.error
@@ -101,7 +101,7 @@ module gzws_lsu_fill_checker
   // install two cycles after the take, unless the response named an entry not waiting
   a_install_after_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_take |-> ##2 fill_tags_install_valid || $past(
+    read_take ##1 out_of_reset_q ##1 out_of_reset_q |-> fill_tags_install_valid || $past(
       fill_csr_protocol_error
   ));
 

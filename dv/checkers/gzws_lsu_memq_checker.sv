@@ -81,7 +81,7 @@ module gzws_lsu_memq_checker
     queue_count <= QUEUE_COUNT_W'(MEM_QUEUE_DEPTH));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 queue_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_of_reset_q |-> queue_count == $past(
       queue_count
   ) + QUEUE_COUNT_W'($past(
       tags_memq_push_valid_t
@@ -105,7 +105,7 @@ module gzws_lsu_memq_checker
     write_sent |-> writes_outstanding_q < OUTSTANDING_W'(WRITES_OUTSTANDING_MAX));
 
   a_outstanding_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 writes_outstanding_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_of_reset_q |-> writes_outstanding_q == $past(
       writes_outstanding_q
   ) + OUTSTANDING_W'($past(
       write_sent

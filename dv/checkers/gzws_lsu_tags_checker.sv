@@ -104,7 +104,7 @@ module gzws_lsu_tags_checker
   assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 2'd2);
 
   a_buffer_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 buffer_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_of_reset_q |-> buffer_count == $past(
       buffer_count
   ) + 2'($past(
       coalesce_tags_valid_c && tags_coalesce_ready
@@ -172,7 +172,9 @@ module gzws_lsu_tags_checker
 
   // data array
   a_data_after_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 tags_data_valid_d == $past(hit));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_of_reset_q |-> tags_data_valid_d == $past(
+      hit
+  ));
 
   a_data_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) !(tags_data_valid_d && fill_data_valid_d));
