@@ -1,6 +1,7 @@
 BUILD ?= r
 BUILDS := r c
 FILE_LIST := rtl/gzws.f
+LSU_FILE_LIST := rtl/gzws_lsu.f
 include rtl/gzws_params.mk
 JOBS ?= $(shell nproc)
 SIM_JOBS ?= $(JOBS)
@@ -53,7 +54,7 @@ TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(TOP_TESTS),top-level)
 COVERAGE_TESTS := $(UNIT_TESTS) $(if $(TOP_TESTS),$(SHIPPED_TOP_TESTS),top-level)
 RESULTS := $(addprefix build/test/,$(addsuffix .result,$(TESTS)))
 
-.PHONY: all lint elab $(addprefix elab-,$(BUILDS) two) test test-results coverage formal synth pnr cells gate equiv mutants clean FORCE
+.PHONY: all lint elab $(addprefix elab-,$(BUILDS) two lsu cluster) test test-results coverage formal synth pnr cells gate equiv mutants clean FORCE
 
 all: lint test elab
 
@@ -64,6 +65,10 @@ lint:
 	    $(call gzws_verilator_params,$(GZWS_PARAMS_$(build))); \
 	  echo "slang, build $(build)"; \
 	  $(SLANG) -q -f $(FILE_LIST) --top gzws_top -Werror $(call gzws_slang_params,$(GZWS_PARAMS_$(build)));)
+	@echo "verilator lint, load-store unit"
+	@$(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(LSU_FILE_LIST) --top-module gzws_lsu
+	@echo "slang, load-store unit"
+	@$(SLANG) -q -f $(LSU_FILE_LIST) --top gzws_lsu -Werror
 	@echo "verilator lint, synthesis RAM wrapper"
 	@set -e; for shape in 1024:32 256:128; do \
 	  $(VERILATOR) --lint-only --quiet -Wall syn/fakeram7_256x32.sv syn/gzws_ram_1rw.sv \
@@ -76,10 +81,14 @@ lint:
 # is a variable, because read_slang ties such bits to a constant x that check
 # cannot tell from the x of an automatic loop variable.
 # Build two is one netlist with a build R and a build C instance of gzws_top.
-ELAB_BUILDS := $(BUILDS) two
-elab_top = $(if $(filter two,$(1)),gzws_two_builds,gzws_top)
-elab_sources = -f $(FILE_LIST) $(if $(filter two,$(1)),dv/elab/gzws_two_builds.sv,\
-	$(call gzws_slang_params,$(GZWS_PARAMS_$(1))))
+# The load-store unit is read alone (lsu) and wired to both builds of the issue stage (cluster).
+ELAB_BUILDS := $(BUILDS) two lsu cluster
+elab_tops := two:gzws_two_builds lsu:gzws_lsu cluster:gzws_cluster
+elab_top = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(elab_tops))),gzws_top)
+elab_sources = $(if $(filter lsu,$(1)),-f $(LSU_FILE_LIST),-f $(FILE_LIST)) \
+	$(if $(filter two,$(1)),dv/elab/gzws_two_builds.sv) \
+	$(if $(filter cluster,$(1)),-f $(LSU_FILE_LIST) dv/elab/gzws_cluster.sv) \
+	$(if $(filter $(BUILDS),$(1)),$(call gzws_slang_params,$(GZWS_PARAMS_$(1))))
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
@@ -292,13 +301,17 @@ pnr:
 	  syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
 	done; exit $$status
 
-# cell, area and flop counts per module instance and per unit of the layout build, from the
-# flow's synthesis with every module kept, in its own work area, outside CI
+# cell, area and flop counts per module instance and per unit of the layout build (of the
+# load-store unit at its default sizes with BUILD=lsu), from the flow's synthesis with every
+# module kept, in its own work area, outside CI
+cells_size = $(if $(filter lsu,$(BUILD)),full,layout)
+cells_name = gzws_$(BUILD)$(if $(filter layout,$(cells_size)),_layout)
+
 cells:
 	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/build/syn-hier GZWS_BUILD=$(BUILD) GZWS_SIZE=layout \
+	  WORK_HOME=$(CURDIR)/build/syn-hier GZWS_BUILD=$(BUILD) GZWS_SIZE=$(cells_size) \
 	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
-	@awk -f syn/cells.awk build/syn-hier/reports/asap7/gzws_$(BUILD)_layout/base/synth_stat.txt
+	@awk -f syn/cells.awk build/syn-hier/reports/asap7/$(cells_name)/base/synth_stat.txt
 
 # Gate-level check, outside CI, of the final netlist of the last make pnr, or of the
 # synthesized netlist with GATE_STAGE=synth, which is synthesized afresh when the RTL changes.
@@ -352,6 +365,83 @@ equiv:
 	grep -E 'Could not prove|encountered an error|DONE' ../eqy.log | sed 's/^.*\] /  /'; \
 	if [ $$status -eq 0 ] && [ -f PASS ] && grep -q '^EQY .* Successfully proved designs equivalent$$' ../eqy.log; then \
 	  echo "equivalent"; else echo "equiv failed, see $(EQUIV_DIR)/eqy.log"; exit 1; fi
+
+# Cluster tests: the issue stage of each shipped build with the load-store unit and the memory
+# model on its LSU port. dv/tests/cluster_tests.list has the format of kernels.list, and a name
+# is a kernel of dv/tests/cases when such a file exists, else a test of tb_gzws_top. Results
+# are build/test/cluster-KEY.result, and make test counts them. CLUSTER_LSU_LIST can name
+# another file list for the unit.
+CLUSTER_LSU_LIST ?= $(LSU_FILE_LIST)
+CLUSTER_ENTRIES := $(shell $(call list_entries,dv/tests/cluster_tests.list,))
+CLUSTER_TESTS := $(foreach entry,$(CLUSTER_ENTRIES),cluster-$(call entry_field,$(entry),1))
+CLUSTER_RESULTS := $(addprefix build/test/,$(addsuffix .result,$(CLUSTER_TESTS)))
+cluster_run = $(if $(wildcard dv/tests/cases/$(1).s),kernel/$(1),$(1))
+
+$(foreach build,$(BUILDS),$(eval \
+  build/sim/top-cluster-$(build)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh $(CLUSTER_LSU_LIST) ; \
+	@SIM_TOP=tb_gzws_cluster SIM_NAME=cluster-$(build) SIM_EXTRA_LIST=$(CLUSTER_LSU_LIST) \
+	  SIM_PARAMS="$(GZWS_PARAMS_$(build))" SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
+	  scripts/sim_build.sh top $(build)))
+
+$(foreach entry,$(CLUSTER_ENTRIES),$(eval \
+  build/test/cluster-$(call entry_field,$(entry),1).result: build/sim/top-cluster-$(call entry_field,$(entry),4)/built ; \
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh cluster-$(call entry_field,$(entry),1) \
+	  $(call cluster_run,$(call entry_field,$(entry),2)) \
+	  build/sim/top-cluster-$(call entry_field,$(entry),4) $(call entry_field,$(entry),3)))
+
+TESTS += $(CLUSTER_TESTS)
+test-results: $(CLUSTER_RESULTS)
+
+.PHONY: test-cluster
+test-cluster:
+	@rm -f $(CLUSTER_RESULTS)
+	@$(MAKE) --no-print-directory $(CLUSTER_RESULTS)
+	@scripts/test_summary.sh $(CLUSTER_TESTS)
+
+# Load-store unit tests: tb_gzws_lsu on gzws_lsu with the memory model. dv/tests/lsu_tests.list
+# has the format of tests.list, where build r is the unit at its default sizes and small is the
+# unit at the smallest sizes of its ranges. Results are build/test/lsu-KEY.result, and make test
+# counts them.
+LSU_BUILDS := r small
+LSU_PARAMS_r :=
+LSU_PARAMS_small := L1_SETS=16 L1_WAYS=2 NUM_MSHRS=4 MSHR_TARGETS=2 NUM_SLOTS=8 MEM_QUEUE_DEPTH=2
+LSU_ENTRIES := $(shell $(call list_entries,dv/tests/lsu_tests.list,))
+LSU_TESTS := $(foreach entry,$(LSU_ENTRIES),lsu-$(call entry_field,$(entry),1))
+LSU_RESULTS := $(addprefix build/test/,$(addsuffix .result,$(LSU_TESTS)))
+LSU_TB_FILES := dv/checkers/gzws_run_end_pkg.sv dv/model/gzws_lsu_ref_model.sv \
+	dv/tb/gzws_lsu_tb_pkg.sv dv/tb/gzws_lsu_mem_model.sv dv/tb/tb_gzws_lsu.sv
+LSU_UNITS := $(basename $(notdir $(filter %.sv,$(shell cat $(LSU_FILE_LIST) 2>/dev/null))))
+LSU_CHECKERS := $(sort $(foreach unit,$(LSU_UNITS),$(wildcard dv/checkers/$(unit)_checker.sv)))
+
+# The test sequence is one coroutine of megabytes of C++, so its file is compiled without
+# optimization, as scripts/sim_build.sh does for the top-level testbench.
+$(addprefix build/lsu-tb/,$(addsuffix /built,$(LSU_BUILDS))): build/lsu-tb/%/built: $(RTL_FILES) $(DV_FILES)
+	@mkdir -p $(@D)
+	@if $(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal -Werror-USERFATAL $(WAIVERS) \
+	    --x-assign unique --x-initial unique --top-module tb_gzws_lsu --Mdir $(@D) -o sim \
+	    $(addprefix -G,$(LSU_PARAMS_$*)) -f $(LSU_FILE_LIST) $(LSU_CHECKERS) $(LSU_TB_FILES) \
+	    > $(@D)/build.log 2>&1 && \
+	  awk '/^VlCoroutine .*\) \{$$/ { start = FNR } /^}/ && start { if (FNR - start > 5000) print FILENAME; start = 0 }' \
+	    $(@D)/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$$|\1.o: override OPT_FAST = -O0\n\1.o: override VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n\1.o: $$(VK_PCH_H).slow.gch|' \
+	    > $(@D)/cold.mk && \
+	  $(MAKE) -C $(@D) -j $(SIM_JOBS) -f Vtb_gzws_lsu.mk -f cold.mk OPT_FAST=-O1 OPT_SLOW=-O0 \
+	    OPT_GLOBAL=-O1 sim >> $(@D)/build.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
+
+$(foreach entry,$(LSU_ENTRIES),$(eval \
+  build/test/lsu-$(call entry_field,$(entry),1).result: build/lsu-tb/$(call entry_field,$(entry),4)/built ; \
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh lsu-$(call entry_field,$(entry),1) \
+	  $(call entry_field,$(entry),2) build/lsu-tb/$(call entry_field,$(entry),4) \
+	  $(call entry_field,$(entry),3)))
+
+TESTS += $(LSU_TESTS)
+test-results: $(LSU_RESULTS)
+
+.PHONY: test-lsu
+test-lsu:
+	@rm -f $(LSU_RESULTS)
+	@$(MAKE) --no-print-directory $(LSU_RESULTS)
+	@scripts/test_summary.sh $(LSU_TESTS)
 
 # mutants, each applied to its own copy of the tree and run in parallel
 mutants:

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: sim_build.sh unit NAME BUILD | top BUILD
 # SIM_PARAMS holds the parameters (NAME=VALUE ...) that the build gives the testbench top in
-# place of its defaults, which are build R's
+# place of its defaults, which are build R's. SIM_EXTRA_LIST names a second file list for a
+# top-level testbench, such as the load-store unit's for the cluster testbench.
 set -uo pipefail
 
 kind=$1
@@ -47,6 +48,8 @@ fail() {
 }
 
 [ -f "$file_list" ] || fail "missing $file_list"
+extra_list=${SIM_EXTRA_LIST:-}
+[ -z "$extra_list" ] || [ -f "$extra_list" ] || fail "missing $extra_list"
 tb_path=dv/units/$name/$top.sv
 [ "$kind" = top ] && tb_path=dv/tb/$top.sv
 [ -f "$tb_path" ] || fail "missing testbench $tb_path"
@@ -63,8 +66,13 @@ if [ "$kind" = unit ]; then
   mapfile -t units < <(grep '^rtl/.*\.sv$' "$out/sources.txt" 2> /dev/null | grep -v '/gzws_pkg.sv$')
   rtl=(rtl/gzws_pkg.sv "${units[@]}" -y rtl +libext+.sv)
 else
-  mapfile -t units < <(grep '^rtl/.*\.sv$' "$file_list")
+  mapfile -t units < <(grep -h '^rtl/.*\.sv$' "$file_list" ${extra_list:+"$extra_list"} | awk '!seen[$0]++')
   rtl=(-f "$file_list")
+  # the lists share the package and the common units, which must be read once
+  if [ -n "$extra_list" ]; then
+    awk '!seen[$0]++' "$file_list" "$extra_list" > "$out/files.f"
+    rtl=(-f "$out/files.f")
+  fi
 fi
 checkers=(dv/checkers/gzws_run_end_pkg.sv)
 for unit in "${units[@]}"; do
@@ -73,6 +81,8 @@ for unit in "${units[@]}"; do
     [ -f "$checker" ] && checkers+=("$checker")
   done
 done
+# gzws_lsu_*_checker.sv also matches the checkers of the units of the load-store unit
+mapfile -t checkers < <(printf '%s\n' "${checkers[@]}" | awk '!seen[$0]++')
 
 # Compiled objects are cached by ccache when it is installed. The output is kept in one
 # file per module part, because a mutant then changes only a few files and the rest are

@@ -31,7 +31,9 @@ module tb_gzws_top
     parameter int GROUP_WAIT_LIMIT = gzws_pkg::BUILD_R.group_wait_limit,
     parameter int CREDIT_WAIT_LIMIT = gzws_pkg::BUILD_R.credit_wait_limit,
     // an instance inside a larger testbench leaves the verdict and the end to its parent
-    parameter bit STANDALONE = 1'b1
+    parameter bit STANDALONE = 1'b1,
+    // the parent serves the LSU port with its own unit and memory
+    parameter bit EXTERNAL_LSU = 1'b0
 );
 
   localparam config_t CONFIG = '{
@@ -177,6 +179,11 @@ module tb_gzws_top
   bit duplicated[int];
   int duplicate_slot[NUM_EXEC_UNITS];
 
+  // With an external LSU the parent loads its memory from the LSU model's array at each
+  // memory_loaded, and copies the final image back into it while memory_wanted is set.
+  event memory_loaded;
+  bit memory_wanted;
+
   // reset falls after time zero, so the asynchronous reset sees an edge from random state
   initial begin
     rst_n = 1'b1;
@@ -200,6 +207,7 @@ module tb_gzws_top
       fetch_instr_valid = fetch.valid;
       fetch_instr = fetch.payload;
       for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
+        if (EXTERNAL_LSU && unit == LSU) continue;
         unit_models[unit].drive(log.cycle);
         dispatch_ready[unit] = unit_models[unit].dispatch_ready;
         writeback_valid[unit] = unit_models[unit].presenting;
@@ -440,6 +448,7 @@ module tb_gzws_top
     unit_models[LSU].memory.delete();
     foreach (kernel.initial_memory[address])
     unit_models[LSU].memory[address] = kernel.initial_memory[address];
+    ->memory_loaded;
   endfunction
 
   // new kernel object from a file or from inline lines, model run included
@@ -492,9 +501,13 @@ module tb_gzws_top
     repeat (4) @(negedge clk);
   endtask
 
-  function automatic void check_memory();
+  task automatic check_memory();
     int compared;
     compared = 0;
+    if (EXTERNAL_LSU) begin
+      memory_wanted = 1'b1;
+      wait (!memory_wanted);
+    end
     foreach (kernel.model.memory[address]) begin
       data_t seen;
       seen = unit_models[LSU].memory.exists(address) ? unit_models[LSU].memory[address] : '0;
@@ -550,7 +563,7 @@ module tb_gzws_top
       end
     end
     log.note($sformatf("%0d memory words compared", compared));
-  endfunction
+  endtask
 
   // trap record, error bits and irq against the model
   task automatic check_status(logic [31:0] expected_errors);
