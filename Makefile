@@ -11,6 +11,9 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 WAIVERS := rtl/gzws_lint.vlt
+# bound by the slang runs of lint, which then fail when the parameters that the Makefile or
+# the layout flow gives a shipped build differ from its set in gzws_pkg
+BUILD_CHECKER := dv/elab/gzws_build_checker.sv
 RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.mk rtl/*.vlt)
 # only the compiled testbench sources; kernels, lists and exclusions are read at run time
 DV_FILES := $(shell find dv/checkers dv/model dv/tb dv/units -type f 2>/dev/null)
@@ -63,7 +66,16 @@ lint:
 	  $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(FILE_LIST) --top-module gzws_top \
 	    $(call gzws_verilator_params,$(GZWS_PARAMS_$(build))); \
 	  echo "slang, build $(build)"; \
-	  $(SLANG) -q -f $(FILE_LIST) --top gzws_top -Werror $(call gzws_slang_params,$(GZWS_PARAMS_$(build)));)
+	  $(SLANG) -q -f $(FILE_LIST) $(BUILD_CHECKER) --top gzws_top -Werror \
+	    $(call gzws_slang_params,$(GZWS_PARAMS_$(build)));)
+	@set -e; for build in $(BUILDS); do \
+	  echo "slang, build $$build with the parameters of syn/config.mk"; \
+	  parameters=$$($(MAKE) -s --no-print-directory -f syn/config.mk GZWS_BUILD=$$build \
+	    --eval 'parameters: ; @echo $$(VERILOG_TOP_PARAMS)' parameters); \
+	  test -n "$$parameters"; \
+	  $(SLANG) -q -f $(FILE_LIST) $(BUILD_CHECKER) --top gzws_top -Werror \
+	    $$(printf -- '-G%s=%s ' $$parameters); \
+	done
 	@echo "verilator lint, synthesis RAM wrapper"
 	@set -e; for shape in 1024:32 256:128; do \
 	  $(VERILATOR) --lint-only --quiet -Wall syn/fakeram7_256x32.sv syn/gzws_ram_1rw.sv \
@@ -151,7 +163,8 @@ coverage: test-results
 	@scripts/coverage_report.sh $(COVERAGE_TESTS)
 
 # Every task of every .sby file must pass, so a failed, undecided or broken task fails the
-# target, unless dv/tests/known_failing.list names the file (NAME.sby) with a reason. The
+# target, unless dv/tests/known_failing.list names the file (NAME.sby) and each task that
+# failed, and no task of the file ended undecided or broken. The
 # files run one after another in name order, even under make -j, and sby runs at most
 # FORMAL_JOBS processes of a file at once, so the proofs leave the rest of the machine to the
 # simulation stages.
@@ -165,18 +178,18 @@ $(foreach index,$(wordlist 2,$(words $(FORMAL_RESULTS)),$(shell seq $(words $(FO
 
 formal: $(FORMAL_RESULTS)
 	@test -n "$(FORMAL_RUNS)" || { echo "no .sby files in dv/formal"; exit 1; }
-	@status=0; total=0; for name in $(FORMAL_NAMES); do \
+	@. scripts/run_results.sh; status=0; total=0; for name in $(FORMAL_NAMES); do \
 	  read -r wall cpu < build/formal/$$name.seconds; \
 	  case $$cpu in ''|*[!0-9]*) status=1 ;; *) total=$$((total + cpu)) ;; esac; \
 	  echo "sby $$name, $$wall s, processor time $$cpu s"; \
-	  known=$$(awk -v name="$$name.sby" '$$1 == name { $$1 = ""; print }' dv/tests/known_failing.list 2>/dev/null); \
-	  if [ "$$(cat build/formal/$$name.result)" = pass ]; then \
+	  count_run $$name.sby build/formal/$$name; \
+	  if [ "$$counted" = passed ]; then \
 	    grep -E 'summary|DONE' build/formal/$$name.log | grep -v 'Elapsed process time' | sed 's/^.*\] /  /'; \
-	    if [ -n "$$known" ]; then echo "  passes, listed as known failing"; fi; \
-	  elif [ -n "$$known" ]; then \
-	    echo "  known failing:$$known, see build/formal/$$name.log"; \
+	    if [ -n "$$listed" ]; then echo "  passes, listed as known failing"; fi; \
+	  elif [ "$$counted" = known ]; then \
+	    echo "  known failing: $$note, see build/formal/$$name.log"; \
 	  else \
-	    echo "formal failed for $$name, see build/formal/$$name.log"; status=1; \
+	    echo "formal failed for $$name: $$note, see build/formal/$$name.log"; status=1; \
 	  fi; \
 	done; echo "processor time of every file: $$total s"; exit $$status
 
@@ -189,6 +202,7 @@ build/formal/%.result: dv/formal/%.sby FORCE
 	if sby -f -j $(FORMAL_JOBS) --prefix build/formal/$* $< > build/formal/$*.log 2>&1 && \
 	    ! grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' build/formal/$*.log; then \
 	  echo pass > $@; else echo fail > $@; fi; \
+	formal_missed build/formal/$*.log build/formal/$* $* > build/formal/$*.missed || rm -f build/formal/$*.missed; \
 	times > build/formal/$*.times; \
 	cpu=$$(children_seconds build/formal/$*.times) || \
 	  { cpu=unknown; echo fail > $@; echo "unreadable times output in build/formal/$*.times" >> build/formal/$*.log; }; \
@@ -205,7 +219,7 @@ perf-groups:
 	  SIM_PARAMS="$(call gzws_merge_params,$(GZWS_PARAMS_c),GROUP_SIZE=$$size)" SIM_NAME=g$$size SIM_COVERAGE=0 \
 	    SIM_JOBS=$(SIM_JOBS) scripts/sim_build.sh top c; \
 	done
-	@status=0; for size in $(GROUP_SIZES); do \
+	@. scripts/run_results.sh; status=0; for size in $(GROUP_SIZES); do \
 	  for kernel in $(GROUP_KERNELS); do \
 	    key=$$kernel-c-g$$size; log=build/test/$$key.log; \
 	    TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $$key kernel/$$kernel build/sim/top-c-g$$size 28; \
@@ -213,7 +227,7 @@ perf-groups:
 	    rate=$$(sed -n 's/^FIGURE issue_rate=\([0-9.]*\).*/\1/p' $$log); \
 	    wait=$$(sed -n 's/^FIGURE group_wait=\([0-9]*\).*/\1/p' $$log); \
 	    idle=$$(sed -n 's/^fetch groups of [0-9]*: \([0-9]*\) cycles without a pick.*/\1/p' $$log); \
-	    known=; awk -v key=$$key '$$1 == key { found = 1 } END { exit !found }' dv/tests/known_failing.list && known=1; \
+	    count_run $$key; known=; [ "$$counted" = known ] && known=1; \
 	    printf 'group size %-3s %-21s %-6s issue rate %-6s idle with a pickable warp %-6s longest outside wait %s%s\n' \
 	      $$size $$kernel $$result "$${rate:-missing}" "$${idle:-missing}" "$${wait:-none}" \
 	      "$${known:+, listed as known failing}"; \

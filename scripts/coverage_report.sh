@@ -21,10 +21,10 @@ mkdir -p "$report"
 data=()
 for name in "$@"; do
   count_run "$name"
-  if [ "$result" != pass ] && [ -n "$listed" ]; then
-    echo "$name: $result, listed in $known_list"
-  elif [ "$result" != pass ]; then
-    echo "$name: $result, see $test_dir/$name.log"
+  if [ "$counted" = known ]; then
+    echo "$name: $note"
+  elif [ "$counted" = failed ]; then
+    echo "$name: $note, see $test_dir/$name.log"
   fi
   if [ -s "$test_dir/$name.dat" ]; then
     data+=("$test_dir/$name.dat")

@@ -18,7 +18,7 @@ for key in "$@"; do
   rates+=($(sed -n 's/^cycle [0-9]*: .*, \([0-9.]*\) a cycle$/\1/p' "$log" 2> /dev/null))
   medians+=($(sed -n 's/^FIGURE collect_median=\([0-9-]*\) .*/\1/p' "$log" 2> /dev/null))
   tails+=($(sed -n 's/^FIGURE collect_p99=\([0-9-]*\) .*/\1/p' "$log" 2> /dev/null))
-  [ "$result" = pass ] || [ -n "$listed" ] || failing+=("$key")
+  [ "$counted" = failed ] && failing+=("$key")
 done
 
 # Lowest, median and highest over the runs that printed the figure. A run stopped by an

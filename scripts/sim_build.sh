@@ -3,6 +3,7 @@
 # SIM_PARAMS holds the parameters (NAME=VALUE ...) that the build gives the testbench top in
 # place of its defaults, which are build R's
 set -uo pipefail
+. "$(dirname "$0")/slang_params.sh"
 
 kind=$1
 name=$2
@@ -28,15 +29,9 @@ else
   design=()
 fi
 
-# Verilator takes VARIANT as a number, slang only as an item of variant_e
 read -ra params <<< "${SIM_PARAMS:-}"
-verilator_params=()
-slang_params=()
-for param in "${params[@]}"; do
-  verilator_params+=("-G$param")
-  param=${param/#VARIANT=0/VARIANT=gzws_pkg::VARIANT_R}
-  slang_params+=("-G${param/#VARIANT=1/VARIANT=gzws_pkg::VARIANT_C}")
-done
+verilator_params=("${params[@]/#/-G}")
+mapfile -t slang_params < <(slang_params "${params[@]}")
 mkdir -p "$out"
 log=$out/build.log
 

@@ -4,6 +4,7 @@
 # parallel builds and runs
 set -uo pipefail
 . "$(dirname "$0")/run_results.sh"
+. "$(dirname "$0")/slang_params.sh"
 
 list=${1:-dv/tests/sweep.list}
 jobs=${SIM_JOBS:-2}
@@ -89,7 +90,7 @@ build_one() {
 }
 
 # Lint runs Verilator -Wall and slang on the file list with the point's parameters, as make
-# lint does, and needs no build. slang takes VARIANT only as an item of variant_e.
+# lint does, and needs no build.
 run_one() {
   IFS=',' read -r key test sim_dir seed params <<< "$1"
   mkdir -p "build/test/$(dirname "$key")"
@@ -99,8 +100,7 @@ run_one() {
   fi
   read -ra items <<< "$params"
   verilator_params=("${items[@]/#/-G}")
-  slang_params=("${verilator_params[@]/#-GVARIANT=0/-GVARIANT=gzws_pkg::VARIANT_R}")
-  slang_params=("${slang_params[@]/#-GVARIANT=1/-GVARIANT=gzws_pkg::VARIANT_C}")
+  mapfile -t slang_params < <(slang_params "${items[@]}")
   if verilator --lint-only --quiet -Wall rtl/gzws_lint.vlt -f rtl/gzws.f --top-module gzws_top \
     "${verilator_params[@]}" > "build/test/$key.log" 2>&1 &&
     slang -q -f rtl/gzws.f --top gzws_top -Werror "${slang_params[@]}" >> "build/test/$key.log" 2>&1; then
@@ -109,7 +109,7 @@ run_one() {
     echo fail > "build/test/$key.result"
   fi
 }
-export -f build_one run_one
+export -f build_one run_one slang_params
 
 # every build first, then every run, each list on all jobs
 [ "${#builds[@]}" -eq 0 ] || printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'build_one "$1"' _ {}
@@ -131,7 +131,7 @@ for point in $(printf '%s\n' "${!point_keys[@]}" | sort); do
   for key in ${point_keys[$point]}; do
     count_run "$key"
     [ -n "$note" ] || continue
-    [ -n "$listed" ] || note+=", see build/test/$key.log"
+    [ "$counted" = failed ] && note+=", see build/test/$key.log"
     notes+=" ${key##*/} $note;"
   done
   verdict=pass

@@ -65,7 +65,8 @@ package gzws_collect_latency_pkg;
     return file_knob(root, path, name, -1, 0);
   endfunction
 
-  // a missed check is named at once, and fails the run when the last party closes
+  // A missed check is named at once and fails the run when the last party closes. A check that
+  // a kernel asks for fails when no sub-warp was measured, because that check cannot run.
   function automatic void report();
     int median;
     int tail;
@@ -73,24 +74,33 @@ package gzws_collect_latency_pkg;
     int tail_target;
     median = percentile(0.5);
     tail   = percentile(0.99);
-    $display("collect latency: %0d sub-warps, median %0d, 99th percentile %0d, longest %0d",
-             samples(), median, tail, longest());
+    if (samples() > 0)
+      $display(
+          "collect latency: %0d sub-warps, median %0d, 99th percentile %0d, longest %0d",
+          samples(),
+          median,
+          tail,
+          longest()
+      );
     median_target = kernel_knob("check_collect_median");
     tail_target   = kernel_knob("check_collect_p99");
     if (median_target >= 0) begin
       $display("FIGURE collect_median=%0d target=%0d %0s", median, median_target,
                median >= 0 && median <= median_target ? "MET" : "MISSED");
-      if (median < 0 || median > median_target)
-        gzws_run_end_pkg::fail(
-            $sformatf(
+      if (median < 0) gzws_run_end_pkg::fail("no collect latency measured for the median check");
+      else if (median > median_target)
+        gzws_run_end_pkg::miss(
+            "collect_median", $sformatf(
             "collect-latency median %0d is above the kernel's check of %0d", median, median_target
             ));
     end
     if (tail_target >= 0) begin
       $display("FIGURE collect_p99=%0d target=%0d %0s", tail, tail_target,
                tail >= 0 && tail <= tail_target ? "MET" : "MISSED");
-      if (tail < 0 || tail > tail_target)
-        gzws_run_end_pkg::fail($sformatf(
+      if (tail < 0)
+        gzws_run_end_pkg::fail("no collect latency measured for the 99th-percentile check");
+      else if (tail > tail_target)
+        gzws_run_end_pkg::miss("collect_p99", $sformatf(
                                "collect-latency 99th percentile %0d is above the kernel's check of %0d",
                                tail,
                                tail_target
@@ -141,7 +151,7 @@ module gzws_collector_latency_checker (
   // the last instance to finish prints the figures of all collectors
   final begin
     reported++;
-    if (reported == instances && samples() > 0) report();
+    if (reported == instances) report();
     gzws_run_end_pkg::close();
   end
 

@@ -211,7 +211,7 @@ module gzws_scheduler_group_checker
         gzws_run_end_pkg::fail(
             "no wait from ready outside the active group to a pick was measured");
       else if (longest_wait > wait_limit)
-        gzws_run_end_pkg::fail($sformatf(
+        gzws_run_end_pkg::miss("group_wait_check", $sformatf(
                                "a warp waited %0d cycles outside the active group, above the kernel's check of %0d",
                                longest_wait,
                                wait_limit
@@ -221,7 +221,7 @@ module gzws_scheduler_group_checker
       $display("FIGURE stopped_group_moves=%0d target=%0d %0s", stopped_moves, moves_minimum,
                stopped_moves >= moves_minimum ? "MET" : "MISSED");
       if (stopped_moves < moves_minimum)
-        gzws_run_end_pkg::fail($sformatf(
+        gzws_run_end_pkg::miss("stopped_group_moves", $sformatf(
                                "%0d group moves off a draining member, below the kernel's minimum of %0d",
                                stopped_moves,
                                moves_minimum
@@ -232,7 +232,7 @@ module gzws_scheduler_group_checker
                busy_moves_limit, busy_moves <= busy_moves_limit ? "MET" : "MISSED",
                first_busy_move_cycle);
       if (busy_moves > busy_moves_limit)
-        gzws_run_end_pkg::fail($sformatf(
+        gzws_run_end_pkg::miss("busy_group_moves", $sformatf(
                                "%0d group moves off a busy member, above the kernel's limit of %0d",
                                busy_moves,
                                busy_moves_limit

@@ -623,14 +623,17 @@ module tb_gzws_top
                                      kernel.knobs.get_real("check_issue_rate", 0.0));
       $display("FIGURE issue_rate=%0.3f target=%0.3f %0s", rate, target,
                rate >= target ? "MET" : "MISSED");
-      if (rate < target) log.end_error($sformatf("issue rate %0.4f is below %0.3f", rate, target));
+      if (rate < target)
+        gzws_run_end_pkg::miss("issue_rate", $sformatf(
+                               "%sissue rate %0.4f is below %0.3f", log.prefix, rate, target));
     end
     if (kernel.knobs.exists("target_slot_use")) begin
       target = kernel.knobs.get_real("target_slot_use", 0.0);
       $display("FIGURE slot_use=%0.3f target=%0.3f %0s", rate, target,
                rate >= target ? "MET" : "MISSED");
       if (rate < target)
-        log.end_error($sformatf("issue-slot use %0.4f is below %0.3f", rate, target));
+        gzws_run_end_pkg::miss("slot_use", $sformatf(
+                               "%sissue-slot use %0.4f is below %0.3f", log.prefix, rate, target));
     end
   endtask
 

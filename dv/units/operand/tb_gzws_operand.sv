@@ -155,6 +155,12 @@ module tb_gzws_operand
     end
   endfunction
 
+  // a missed target is named by its FIGURE key, so that a known-failure entry can list it
+  function automatic void check_target(bit condition, string name, string text);
+    if (condition) passed++;
+    else gzws_run_end_pkg::miss(name, text);
+  endfunction
+
   function automatic int random_below(int limit);
     return int'($urandom_range(limit - 1, 0));
   endfunction
@@ -660,9 +666,11 @@ module tb_gzws_operand
     $display("FIGURE %s_p99=%0d target=%0d %0s", name, tail, LATENCY_P99_TARGET,
              tail <= LATENCY_P99_TARGET ? "MET" : "MISSED");
     if (median_checked) begin
-      check(median <= LATENCY_MEDIAN_TARGET, $sformatf("%s median target", name));
+      check_target(median <= LATENCY_MEDIAN_TARGET, {name, "_median"}, $sformatf(
+                   "%s median %0d is above %0d", name, median, LATENCY_MEDIAN_TARGET));
     end
-    check(tail <= LATENCY_P99_TARGET, $sformatf("%s 99th percentile target", name));
+    check_target(tail <= LATENCY_P99_TARGET, {name, "_p99"}, $sformatf(
+                 "%s 99th percentile %0d is above %0d", name, tail, LATENCY_P99_TARGET));
   endtask
 
   task automatic measure_rate(int cycles);
@@ -679,7 +687,8 @@ module tb_gzws_operand
         BUILD_NAME, rate, NUM_COLLECTORS, RATE_TARGET, write_rate);
     $display("FIGURE operand_subwarp_rate=%0.3f target=%0.2f %0s", rate, RATE_TARGET,
              rate >= RATE_TARGET ? "MET" : "MISSED");
-    check(rate >= RATE_TARGET, "sub-warp rate target");
+    check_target(rate >= RATE_TARGET, "operand_subwarp_rate", $sformatf(
+                 "sub-warp rate %0.3f is below %0.2f", rate, RATE_TARGET));
     drain();
   endtask
 
