@@ -58,7 +58,7 @@ count_run() {
       failed=$((failed + 1))
       note=$result
       [ -n "$missed" ] && note="$note, missed $missed"
-      [ -n "$listed" ] && note="$note, where the known-failure list allows only $checks"
+      [ -n "$listed" ] && note="$note, not excused by the known-failure list, which allows $checks"
       ;;
   esac
   return 0
