@@ -32,8 +32,12 @@ module gzws_build_checker
   localparam build_config_t SHIPPED = VARIANT == VARIANT_C ? BUILD_C : BUILD_R;
 
   if (GIVEN != SHIPPED) begin : g_mismatch
-    $error("gzws_top is elaborated with %p, the package's build %s is %p", GIVEN,
-           VARIANT == VARIANT_C ? "C" : "R", SHIPPED);
+    $error(
+        "gzws_top is elaborated with %p, the package's build %s is %p",
+        GIVEN,
+        VARIANT == VARIANT_C ? "C" : "R",
+        SHIPPED
+    );
   end
 
 endmodule
