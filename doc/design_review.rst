@@ -129,7 +129,7 @@ assertions in ``dv/checkers``.
      - minor
      - Targets are measured on the shipped builds and the sweep reports the
        two-bank figure.
-     - ``make sweep`` (``two_banks``, build R): 0.656 at full masks and 0.619
+     - ``make sweep`` (``two_banks``, build R): 0.656 at full masks and 0.629
        at one-row masks
    * - DR15
      - A popped entry below the base could match a stale rpc, because the
@@ -301,9 +301,9 @@ DR25.
      - Type parameters passed down to the units are rejected by the older
        built-in SystemVerilog reader of Yosys.
      - serious
-     - The flow reads the design through read_slang only. The sizes are not
-       yet parameters of ``gzws_top``, so the case does not arise in the
-       current RTL.
+     - The flow reads the design through read_slang only, which takes the
+       size parameters of ``gzws_top`` and the type parameter of
+       ``gzws_fifo``.
      - ``make elab`` and ``make synth`` read the design through read_slang
    * - DR29
      - A reservation holder takes every returning credit while one-credit
