@@ -135,9 +135,8 @@ because a unit laid out alone has no defaults.
 
 Two lanes is below the product range of 8 to 32. It is used because the
 datapath registers (collectors, dispatch queues, write skids and slots) grow
-with the lane count. At 4 lanes the same build is 73,046 cells after synthesis
-(commit 47b8b6d), against 57,694 at 2 lanes, and detailed routing time grows
-with the cell count (`Routing`_).
+with the lane count, and detailed routing time grows with the cell count
+(`Routing`_).
 
 Synthesis
 ---------
@@ -162,17 +161,14 @@ Synthesis
      - 166,664 µm²
      - 260
      - +820.7 ps
-     - commit 4b32855
+     - current (commit 4b32855)
 
-In build R the worst setup path runs from a collector's pending-read register
-through the bank arbitration to the address pins of a register-bank macro. In
-build C at commit b2046d9 it ran from the scheduler's credit or reservation
-registers through the credit check and the pick into the credit counters. The
-run of build C on commit 4b32855 spent 52 minutes in Yosys and ABC, on a machine shared with
-simulation runs and ended with hold slack of +7.2 ps (slow corner) and +2.3 ps
-(fast corner) before placement and setup slack of +1508.0 ps at the fast
-corner. Technology mapping takes about 35 minutes for build R on an idle
-machine. Build R has not been synthesized at full size since commit 2b476a3.
+The build C run took 52 minutes in Yosys and ABC, on a machine shared with
+simulation runs, and ended with hold slack of +7.2 ps (slow corner) and
++2.3 ps (fast corner) before placement and setup slack of +1508.0 ps at the
+fast corner. In the build R run the worst setup path ran from a collector's
+pending-read register through the bank arbitration to the address pins of a
+register-bank macro.
 
 Whole-top layout
 ----------------
@@ -208,9 +204,8 @@ Whole-top layout
      - 20.4 GB
      -
 
-The run went through global route, was stopped, and was started again from
-the global-route database, which ``make pnr`` takes up as it stands. The times
-are those of the steps alone, on a machine shared with simulation runs.
+The run times are those of the steps alone, on a machine shared with
+simulation runs.
 
 .. list-table:: Whole top of build C at the layout sizes (``make pnr BUILD=c``, RTL of commit b21c14f)
    :header-rows: 1
@@ -244,13 +239,12 @@ are those of the steps alone, on a machine shared with simulation runs.
      -
 
 The detailed router's iterations ended with 17,025, 2,250, 1,753, 55, 2, 2 and
-0 violations. The run was stopped once after placement and started again from
-the placement database. At commit b21c14f the layout flow read build C's own
-defines ahead of the layout sizes, and slang keeps the first definition of a
-macro, so the package constants gave the top's operand read list the length of
-8 collectors while every unit took its 2 collectors from the top parameters.
-The list was then 24 entries long where the operand block drives and the
-scoreboard reads 6. The later RTL sizes the list from the parameter.
+0 violations. The layout flow of commit b21c14f read build C's own size
+defines ahead of the layout sizes, so the operand read list in the top of this
+layout is 24 entries long, where the operand block drives and the scoreboard
+reads 6. Nothing drives or reads the extra entries, and ``make equiv`` ties
+the current RTL to this layout as described in ``doc/verification.rst``
+(section Equivalence).
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -269,82 +263,97 @@ Verilator evaluates the library's flop tables as blocking updates in one
 block, and a flop could then take the value that its upstream flop loads at
 the same edge. Icarus keeps the library's own cell models.
 
-On the final netlist of the layout of commit 2b476a3 the kernel passed (3,617
-memory words compared), and in Icarus every control output was known 25
-cycles after reset. On the final netlist of the build C layout of commit
-b21c14f, checked by ``make gate BUILD=c`` of commit b56add8 with
-``GATE_RESULTS`` set to that layout's results, the kernel passed at cycle
-24,168 (3,617 memory words compared) and every control output was known 25
-cycles after reset. The build and both runs took 3 min 48 s.
+``syn/gate.sh`` does not give Verilator ``dv/checkers/gzws_run_end_pkg.sv``,
+which ``tb_gzws_top`` uses at the end of every run, so ``make gate`` now stops
+in its testbench build. The results on the synthesized netlists of the current
+RTL below come from ``syn/gate.sh`` run on the netlists that
+``make gate GATE_STAGE=synth`` made, in a copy of the tree whose
+``syn/gate.sh`` adds that package to its file list and is otherwise
+unchanged.
+
+.. list-table:: Gate-level check
+   :header-rows: 1
+
+   * - Netlist
+     - Kernel ``random_sixteen``, seed 1
+     - Control outputs known after reset in Icarus
+   * - final netlist of the build R layout (commit 2b476a3), ``make gate``
+     - passed, 3,617 memory words compared
+     - 25 cycles after reset
+   * - final netlist of the build C layout (commit b21c14f),
+       ``make gate BUILD=c``
+     - passed at cycle 24,168, 3,617 memory words compared
+     - 25 cycles after reset
+   * - synthesized netlist of build R at the layout sizes, current RTL
+       (58,039 cells)
+     - passed at cycle 24,219, 3,617 memory words compared
+     - 25 cycles after reset
+   * - synthesized netlist of build C at the layout sizes, current RTL
+       (59,420 cells)
+     - passed at cycle 24,168, 3,617 memory words compared
+     - 25 cycles after reset
+
+The final netlists are not kept with the repository. The checks of the
+synthesized netlists took 184 s (build R) and 173 s (build C), the build and
+both runs included.
 
 Cells by unit
 -------------
 
 ``make cells`` counts cells (macros left out), area (macros included) and
-flops per unit. Kept hierarchy stops optimization across module boundaries, so
-the total is 61,728 cells against 57,694 flat.
+flops per unit of build R at the layout sizes. Kept hierarchy stops
+optimization across module boundaries, so the total is 62,361 cells against
+58,028 standard cells (58,039 cells with the 11 macros) in the flat synthesis
+of the same build that ``make gate GATE_STAGE=synth`` makes.
 
-.. csv-table:: Layout build with every module kept (``make cells``, RTL of commit e7a3923)
+.. csv-table:: Layout build with every module kept (``make cells``)
    :header-rows: 1
 
    Unit, Cells, Area, Flops, Macros, Largest state
-   ``gzws_reconv``, "11,627", "2,566.8 µm²", "1,522", 3, "per-warp branch records, taken and exited masks, stack-read picks"
-   ``gzws_dispatch``, "11,318", "1,727.1 µm²", "2,272", 0, "four unit queues of two full payloads (9,888 cells, 2,256 payload flops)"
-   ``gzws_writeback``, "11,180", "1,563.7 µm²", "1,954", 0, "write skids, write slots per bank, retirement queues of 16 per port"
-   ``gzws_operand``, "6,286", "3,513.2 µm²", 721, 8, two collectors of three operands
-   ``gzws_ibuf``, "6,109", 953.5 µm², "1,338", 0, two 160-bit decoded entries per warp
-   ``gzws_scoreboard``, "5,610", 699.2 µm², 456, 0, "pending counts, 4 warps x 16 registers"
-   ``gzws_scheduler``, "3,965", 460.4 µm², 315, 0, issue register
+   ``gzws_reconv``, "11,756", "2,572.9 µm²", "1,522", 3, "per-warp branch records, taken and exited masks, stack-read picks"
+   ``gzws_dispatch``, "11,318", "1,727.1 µm²", "2,272", 0, "four unit queues of two full payloads (9,888 cells, 2,272 flops)"
+   ``gzws_writeback``, "11,287", "1,573.3 µm²", "1,956", 0, "write skids, write slots per bank, retirement queues of 16 per port"
+   ``gzws_operand``, "6,300", "3,513.7 µm²", 721, 8, two collectors of three operands
+   ``gzws_ibuf``, "6,248", 943.7 µm², "1,358", 0, two 160-bit decoded entries per warp
+   ``gzws_scoreboard``, "5,782", 701.2 µm², 456, 0, "pending counts, 4 warps x 16 registers"
+   ``gzws_scheduler``, "4,037", 471.3 µm², 320, 0, issue register
    ``gzws_former``, "3,667", 537.5 µm², 765, 0, four-entry issue queue
    ``gzws_launch``, "1,093", 158.4 µm², 218, 0, ""
    ``gzws_csr``, 873, 124.3 µm², 146, 0, ""
+   all units, "62,361", "12,323.6 µm²", "9,734", 11, ""
 
 The operand words are held several times over on their way through the
-block. A read word sits in its collector (192 flops each) and then in one of
-two entries of its unit's dispatch queue. Every unit, MUL and SFU included,
-has its own two-entry queue of the full payload, so the dispatch queues hold
-2,256 flops against 384 in the collectors. A written word passes a two-entry
-skid per unit port (696 flops) and a four-entry slot queue per bank (648
-flops) before its bank. These structures grow with the lane count, and the
-retirement queues stay at 16 entries per port at every size.
+block. A read word sits in its collector (351 flops each, 192 of them operand
+words) and then in one of two entries of its unit's dispatch queue. Every
+unit, MUL and SFU included, has its own two-entry queue of the full payload
+(568 flops each). A written word passes a two-entry skid per unit port (178
+flops each) and a slot queue per bank (331 flops each) before its bank. These
+structures grow with the lane count, and the retirement queues stay at 16
+entries per port at every size.
 
 Units laid out alone
 --------------------
 
-The units below were laid out with ``make pnr PNR_UNITS=UNIT NUM_CORES=3`` on
-the RTL of commit e7a3923. The times are wall-clock times on a machine shared
-with simulation runs. The other seven units have not been laid out alone.
-
-.. csv-table::
-   :header-rows: 1
-
-   Unit, Cells, Nets routed, Router DRC violations, "Setup and hold slack, WC", "Setup and hold slack, BC", "Place, CTS, global route, detailed route", Result
-   ``gzws_csr``, 982, "1,055 of 1,055", 0, "+1415.1 ps, +43.5 ps", "+1730.2 ps, +37.4 ps", "34 s, 11 s, 17 s, 177 s", passed
-   ``gzws_launch``, "1,504", "1,609 of 1,609", 0, "+1377.6 ps, +45.5 ps", "+1715.2 ps, +37.1 ps", "51 s, 12 s, 35 s, 160 s", passed
-   ``gzws_former``, "3,812", "3,908 of 3,908", 0, "+1254.4 ps, +56.4 ps", "+1663.1 ps, +39.2 ps", "67 s, 17 s, 84 s, 797 s", passed
+``make pnr PNR_UNITS=units`` lays out each unit alone at the layout sizes. It
+has not been run on the current RTL.
 
 Routing
 -------
 
-The figures below are of the whole-top layout (RTL of commit 2b476a3) and of
-the three unit layouts above (RTL of commit e7a3923).
+The figures below are of the whole-top layout of build R (RTL of commit
+2b476a3).
 
 Global routing puts almost all of the wire on the two lowest routing layers,
-which are also the layers of standard-cell pin access. In the whole top M2 and
-M3 are 38 % and 33 % used, M4 13 % and M5 to M7 at most 5 %, with no overflow
-on any layer and 418,320 µm of wire. In the units alone M2 and M3 are 18 % to
-52 % used against at most 31 % on M4.
+which are also the layers of standard-cell pin access. M2 and M3 are 38 % and
+33 % used, M4 13 % and M5 to M7 at most 5 %, with no overflow on any layer and
+418,320 µm of wire.
 
-Detailed routing of the whole top took 110 minutes and 9.7 processor hours on
-8 threads, pin access included. The iterations ended with 13,549, 2,381,
-1,701, 53, 4 and 0 violations. In the units alone detailed routing took 0.13
-to 0.22 s of processor time per cell (196 s for ``gzws_csr``, 856 s for
-``gzws_former``).
+Detailed routing took 110 minutes and 9.7 processor hours on 8 threads, pin
+access included. The iterations ended with 13,549, 2,381, 1,701, 53, 4 and 0
+violations.
 
-In the layout of commit e7a3923 the register-bank macros are placed in three columns at one edge of the core
-with 4 µm channels between them, and five of the eight face their pin edge
-(75 signal pins on M4 at 0.528 µm pitch) to the back of the next column. The
-macros block M1 to M4 over their whole area, so every pin is reached by an M4
-stub in its channel and a via to M5. In the layout of commit 2b476a3 pin access found an access point for
-every macro pin (450 planar points, none missing) and for every one of the
-205,482 standard-cell pins.
+The register-bank macros block M1 to M4 over their whole area, so every pin
+(75 signal pins on M4 at 0.528 µm pitch) is reached by an M4 stub in its
+channel and a via to M5. Pin access found an access point for every macro pin
+(450 planar points, none missing) and for every one of the 205,482
+standard-cell pins.
