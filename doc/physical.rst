@@ -249,12 +249,12 @@ the current RTL to this layout as described in ``doc/verification.rst``
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` checks the final netlist of the last ``make pnr``, with its clock
-tree, repair buffers and tie cells, and fails when there is none. With
+``make gate`` checks the final netlist of the last ``make pnr``, with its
+clock tree, repair buffers and tie cells, and fails when there is none. With
 ``GATE_STAGE=synth`` it checks the synthesized netlist of the layout build
-instead, which it synthesizes again whenever the RTL, the file list, the
-build parameters or the RAM wrapper change. It runs a top-level kernel on the netlist in
-Verilator (``random_sixteen``, seed 1, set by ``GATE_KERNEL`` and
+instead, which it synthesizes again whenever the RTL, the file list, the build
+parameters or the RAM wrapper change. It runs a top-level kernel on the
+netlist in Verilator (``random_sixteen``, seed 1, set by ``GATE_KERNEL`` and
 ``GATE_SEED``), then starts the netlist from X in Icarus and checks that every
 valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr`` is known
 after reset. Verilator runs the netlist on ``syn/gzws_gate_cells.v``,
@@ -340,8 +340,8 @@ has not been run on the current RTL.
 Routing
 -------
 
-The figures below are of the whole-top layout of build R (RTL of commit
-2b476a3).
+The figures below are of the whole-top layout of build R (``make pnr``, RTL
+of commit 2b476a3).
 
 Global routing puts almost all of the wire on the two lowest routing layers,
 which are also the layers of standard-cell pin access. M2 and M3 are 38 % and
