@@ -28,6 +28,7 @@ if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module tb_gzws_top --Mdir "$out/top" -o sim "${params[@]}" \
   rtl/gzws_pkg.sv "$netlist" "${verilator_cell_models[@]}" syn/fakeram7_256x32.sv \
+  dv/checkers/gzws_run_end_pkg.sv \
   dv/model/gzws_ref_model.sv dv/tb/gzws_tb_pkg.sv dv/tb/tb_gzws_top.sv > "$out/top_build.log" 2>&1; then
   echo "gate: verilator build failed, see $out/top_build.log"
   exit 1
