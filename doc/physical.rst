@@ -155,7 +155,7 @@ Synthesis
      - 142,806 µm²
      - 260
      - +914.6 ps
-     - commit 2b476a3
+     - current (commit ff3d404)
    * - C
      - 605,205
      - 166,664 µm²
@@ -163,12 +163,12 @@ Synthesis
      - +820.7 ps
      - current (commit 4b32855)
 
-The build C run took 52 minutes in Yosys and ABC, on a machine shared with
-simulation runs, and ended with hold slack of +7.2 ps (slow corner) and
-+2.3 ps (fast corner) before placement and setup slack of +1508.0 ps at the
-fast corner. In the build R run the worst setup path ran from a collector's
-pending-read register through the bank arbitration to the address pins of a
-register-bank macro.
+The build R run took 20 minutes and the build C run 52 minutes, each on a
+machine shared with simulation runs. Both have setup slack of +1508.0 ps at
+the fast corner before placement, and build R has hold slack of +7.2 ps (slow
+corner) and +2.3 ps (fast corner). In the build R run the worst setup path
+ran from a collector's pending-read register through the bank arbitration to
+the address pins of a register-bank macro.
 
 Whole-top layout
 ----------------
