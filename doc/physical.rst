@@ -263,14 +263,6 @@ Verilator evaluates the library's flop tables as blocking updates in one
 block, and a flop could then take the value that its upstream flop loads at
 the same edge. Icarus keeps the library's own cell models.
 
-``syn/gate.sh`` does not give Verilator ``dv/checkers/gzws_run_end_pkg.sv``,
-which ``tb_gzws_top`` uses at the end of every run, so ``make gate`` now stops
-in its testbench build. The results on the synthesized netlists of the current
-RTL below come from ``syn/gate.sh`` run on the netlists that
-``make gate GATE_STAGE=synth`` made, in a copy of the tree whose
-``syn/gate.sh`` adds that package to its file list and is otherwise
-unchanged.
-
 .. list-table:: Gate-level check
    :header-rows: 1
 
@@ -285,11 +277,11 @@ unchanged.
      - passed at cycle 24,168, 3,617 memory words compared
      - 25 cycles after reset
    * - synthesized netlist of build R at the layout sizes, current RTL
-       (58,039 cells)
+       (58,039 cells), ``make gate GATE_STAGE=synth``
      - passed at cycle 24,219, 3,617 memory words compared
      - 25 cycles after reset
    * - synthesized netlist of build C at the layout sizes, current RTL
-       (59,420 cells)
+       (59,420 cells), ``make gate GATE_STAGE=synth BUILD=c``
      - passed at cycle 24,168, 3,617 memory words compared
      - 25 cycles after reset
 

@@ -95,7 +95,7 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+820.7 ps) | | `make synth` |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 2b476a3: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed on commit b21c14f: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
-| the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `syn/gate.sh` with `gzws_run_end_pkg` added, on the netlists of `make gate GATE_STAGE=synth` (known issues) |
+| the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth`, `make gate GATE_STAGE=synth BUILD=c` |
 | whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
 | CI wall and processor time in a clean clone, 8 jobs | half an hour, 6,000 s | 1828 s and 5,320 s on commit b56add8 | | | `.ci/run` |
 
@@ -119,13 +119,12 @@ trap and reset under traffic. Its layouts are those of commit 2b476a3 (build
 R) and commit b21c14f (build C). On commit ff3d404, `make equiv` proved build
 R equivalent to commit 2b476a3, and `make equiv BUILD=c EQUIV_REF=b21c14f`
 proved build C equivalent to commit b21c14f, both at the layout sizes.
-`make gate` does not build its testbench on this commit (known issues), and
-with the missing package added the synthesized netlists of both builds pass
-the gate-level check.
+`make gate` did not build its testbench on this commit. With that fixed
+(commit 5dd9f38, testbench only), `make gate GATE_STAGE=synth` passes on the
+synthesized netlists of both builds at the layout sizes.
 
 ## Known issues
 
-- `make gate` stops in its testbench build, because `syn/gate.sh` does not compile `dv/checkers/gzws_run_end_pkg.sv`, which `tb_gzws_top` uses.
 - `make equiv EQUIV_SIZE=full` has not been completed on either build, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
 - `make pnr PNR_UNITS=units` (layout unit by unit) has not been run on the current RTL.
 - A clean `.ci/run` took 1828 s of wall time, above the aim of half an hour, most of it in the formal stage (1770 s).
