@@ -135,6 +135,7 @@ done > "$work/slow" || true
 # The test of a line is the one that runs its innermost statement block most often in
 # the coverage data of the last make test, and the unit testbench when it runs the line
 # at all. A line outside procedural code goes to the unit testbench or to random_mixed.
+# The L1 core testbench covers the tags, MSHR, fill and data units of the load-store unit.
 test_for() {
   local file=$1 line=$2 unit
   unit=$(basename "$file" .sv)
@@ -142,6 +143,7 @@ test_for() {
   case $unit in
     collector | bank_arbiter | regfile) unit=operand ;;
     reconv_stack | reconv_barrier | reconv_report | reconv_merge) unit=reconv ;;
+    lsu_tags | lsu_mshr | lsu_fill | lsu_data) unit=lsu_core ;;
   esac
   [ -d "dv/units/$unit" ] || unit=
   awk -v file="$file" -v line="$line" -v unit="$unit" -v fallback="${unit:-random_mixed}" '

@@ -48,9 +48,10 @@ run_one() {
   mutated_copy "$dir/$file" "$line" "$new" > "$dir/$file.mutant"
   mv "$dir/$file.mutant" "$dir/$file"
 
-  # the binary and the run are made and timed apart
-  sim_dir=$(make -C "$dir" --no-print-directory -n "build/test/$test.result" 2> /dev/null |
-    awk '/run_test.sh/ { print $(NF - 1); exit }')
+  # The binary and the run are made and timed apart. The binary is the prerequisite of the
+  # result in make's database, because make -n would run a recipe that calls $(MAKE).
+  sim_dir=$(make -C "$dir" --no-print-directory -p -q gzws-no-such-target 2> /dev/null |
+    awk -v target="build/test/$test.result:" '$1 == target { sub(/\/built$/, "", $2); print $2; exit }')
   if [ -z "$sim_dir" ]; then
     echo "no such test" > "$work/$id.outcome"
     return

@@ -15,7 +15,7 @@ A mutant is a one-line fault in a unit's RTL, applied to a copy of the tree and 
 | new | text that replaces it |
 | test | test key, as reported by `make test` |
 
-The test key also selects the build. A top-level key ends in `-c` when the entry runs on build C (`random_mixed-c`), and the unit testbench built on build C is `operand_c`. Every other key runs on build R.
+The test key also selects the build. A top-level key ends in `-c` when the entry runs on build C (`random_mixed-c`), and the unit testbench built on build C is `operand_c`. Every other key runs on build R, except the keys `lsu-NAME` of the load-store unit testbench, whose build is that of their entry in `dv/tests/lsu_tests.list`.
 
 ## Drawing rows
 
@@ -32,7 +32,7 @@ The test key also selects the build. A top-level key ends in `-c` when the entry
 | bitwise | `&` and `\|` swapped |
 | index | `[i]` to `[i + 1]` |
 
-The test of a new row comes from the coverage data of the last `make test`. It is the unit testbench of the file when that testbench runs the line (the operand testbench covers the collector, bank arbiter and register file, the reconvergence testbench the stack, barrier, merge and report files), otherwise the test that runs the innermost statement block around the line most often, on either build. A test whose last run took more than `MUTANT_TEST_CPU` seconds of processor time (120 by default, as Verilator reports it in the test log) is not chosen, which keeps the SM3 kernels and the build-C operand testbench out of `make mutants`. A line outside procedural code, which carries no coverage point, goes to the unit testbench or to `random_mixed`.
+The test of a new row comes from the coverage data of the last `make test`. It is the unit testbench of the file when that testbench runs the line (the operand testbench covers the collector, bank arbiter and register file, the reconvergence testbench the stack, barrier, merge and report files, and the L1 core testbench `lsu_core` the tags, MSHR, fill and data files of the load-store unit), otherwise the test that runs the innermost statement block around the line most often, on either build. A test whose last run took more than `MUTANT_TEST_CPU` seconds of processor time (120 by default, as Verilator reports it in the test log) is not chosen, which keeps the SM3 kernels and the build-C operand testbench out of `make mutants`. A line outside procedural code, which carries no coverage point, goes to the unit testbench or to `random_mixed`.
 
 Rows are only added by later draws. Before it draws, the script checks every row against its file. When the old text is no longer at its line but stands at exactly one other line of the same file, the row moves to that line. When the text is gone, or stands at more than one line, the line column of the row becomes `gone`. The row stays in the table, so its id is not reused, and a run reports it without running it. A row whose text stands at more than one line can be moved by hand to the line with the same surroundings before the script is run. A row leaves the table only when its mutant does not build. The table is committed before any run.
 
