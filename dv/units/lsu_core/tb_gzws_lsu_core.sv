@@ -21,6 +21,7 @@ module tb_gzws_lsu_core
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int DRAIN_LIMIT = 20000;
+  localparam longint WATCHDOG_LIMIT = 200000;
   localparam int HIT_LATENCY = 3;
 
   logic          clk;
@@ -497,6 +498,17 @@ module tb_gzws_lsu_core
 
   always @(negedge clk) observe_cycle();
 
+  // A task that waits on a handshake forever is ended here, at about eight times the
+  // length of a full run, because a hang is otherwise caught only by the wall clock.
+  longint clock_count;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (clock_count == WATCHDOG_LIMIT) begin
+      $fatal(1, "watchdog: %0d cycles, stopped in test %s", clock_count, test_name);
+    end
+  end
+
   // memory side, driven after the rising edge
 
   function automatic bit eligible(response_record_t record);
@@ -903,6 +915,7 @@ module tb_gzws_lsu_core
     tests_failed = 0;
     checking = 1'b1;
     cycle_count = 0;
+    clock_count = 0;
     latency_tracking = 1'b0;
     for (int outcome = 0; outcome < 16; outcome++) outcome_counts[outcome] = 0;
     memory_defaults();
