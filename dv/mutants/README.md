@@ -51,6 +51,6 @@ Rows are only added by later draws. Before it draws, the script checks every row
 | line gone | the row is marked `gone` in the table |
 | line changed, not relocated | the line no longer holds the old text, and the draw script has not been run since |
 
-A mutant that hangs a kernel is killed by the testbench's cycle watchdog, which M031 reaches after about 11 minutes of processor time on `perf_issue_full-c`, so the wall-clock limit is not lower than that of `make test`.
+A mutant that hangs a kernel is killed by the testbench's cycle watchdog, which M031 reaches after about 11 minutes of processor time on `perf_issue_full-c`, so the wall-clock limit is not lower than that of `make test`. The L1 core testbench (`lsu_core`) stops at 200,000 cycles, about eight times its full run, and M064, which lets only stalled accesses leave the tag stage, is killed there in about 2 s.
 
 The run ends with `N killed, N proved equivalent, N waived, N survived, N gone, N not run` and fails when a mutant survives that is not waived or proved equivalent, or when a row that is not gone could not be run. A survivor needs a new test, or a proof with eqy that the fault is equivalent (`eqy/ID.eqy`). The proof runs only when the mutant survives its test, in the same job, and reads the original file from `rtl/` as gold and the mutated file as gate. At most two survivors are waived, each by a line in `waived.tsv` with its id and reason.
