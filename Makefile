@@ -93,7 +93,7 @@ lint:
 # is a variable, because read_slang ties such bits to a constant x that check
 # cannot tell from the x of an automatic loop variable.
 # Build two is one netlist with a build R and a build C instance of gzws_top.
-# The load-store unit is read alone (lsu) and wired to both builds of the issue stage (cluster).
+# The load-store unit is read alone (lsu) and wired to build R of the issue stage (cluster).
 ELAB_BUILDS := $(BUILDS) two lsu cluster
 elab_tops := two:gzws_two_builds lsu:gzws_lsu cluster:gzws_cluster
 elab_top = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(elab_tops))),gzws_top)
@@ -383,21 +383,32 @@ equiv:
 # Cluster tests: the issue stage of each shipped build with the load-store unit and the memory
 # model on its LSU port. dv/tests/cluster_tests.list has the format of kernels.list, and a name
 # is a kernel of dv/tests/cases when such a file exists, else a test of tb_gzws_top. Results
-# are build/test/cluster-KEY.result, and make test counts them. CLUSTER_LSU_LIST can name
-# another file list for the unit.
+# are build/test/cluster-KEY.result, and make test counts them. The entries of
+# dv/tests/cluster_more.list run only in make test-cluster-more, to keep CI in its processor
+# time. CLUSTER_LSU_LIST can name another file list for the unit. Build small is build R with
+# the smallest load-store unit of the specified ranges, so that its stalls come often.
 CLUSTER_LSU_LIST ?= $(LSU_FILE_LIST)
+CLUSTER_BUILDS := $(BUILDS) small
+CLUSTER_PARAMS_r := $(GZWS_PARAMS_r)
+CLUSTER_PARAMS_c := $(GZWS_PARAMS_c)
+CLUSTER_PARAMS_small := $(GZWS_PARAMS_r) L1_SETS=16 L1_WAYS=2 NUM_MSHRS=4 MSHR_TARGETS=2 \
+	NUM_SLOTS=8 MEM_QUEUE_DEPTH=2
 CLUSTER_ENTRIES := $(shell $(call list_entries,dv/tests/cluster_tests.list,))
-CLUSTER_TESTS := $(foreach entry,$(CLUSTER_ENTRIES),cluster-$(call entry_field,$(entry),1))
+CLUSTER_MORE_ENTRIES := $(shell $(call list_entries,dv/tests/cluster_more.list,))
+cluster_tests = $(foreach entry,$(1),cluster-$(call entry_field,$(entry),1))
+CLUSTER_TESTS := $(call cluster_tests,$(CLUSTER_ENTRIES))
+CLUSTER_MORE_TESTS := $(call cluster_tests,$(CLUSTER_MORE_ENTRIES))
 CLUSTER_RESULTS := $(addprefix build/test/,$(addsuffix .result,$(CLUSTER_TESTS)))
+CLUSTER_MORE_RESULTS := $(addprefix build/test/,$(addsuffix .result,$(CLUSTER_MORE_TESTS)))
 cluster_run = $(if $(wildcard dv/tests/cases/$(1).s),kernel/$(1),$(1))
 
-$(foreach build,$(BUILDS),$(eval \
+$(foreach build,$(CLUSTER_BUILDS),$(eval \
   build/sim/top-cluster-$(build)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh $(CLUSTER_LSU_LIST) ; \
 	@SIM_TOP=tb_gzws_cluster SIM_NAME=cluster-$(build) SIM_EXTRA_LIST=$(CLUSTER_LSU_LIST) \
-	  SIM_PARAMS="$(GZWS_PARAMS_$(build))" SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
+	  SIM_PARAMS="$(CLUSTER_PARAMS_$(build))" SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
 	  scripts/sim_build.sh top $(build)))
 
-$(foreach entry,$(CLUSTER_ENTRIES),$(eval \
+$(foreach entry,$(CLUSTER_ENTRIES) $(CLUSTER_MORE_ENTRIES),$(eval \
   build/test/cluster-$(call entry_field,$(entry),1).result: build/sim/top-cluster-$(call entry_field,$(entry),4)/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh cluster-$(call entry_field,$(entry),1) \
 	  $(call cluster_run,$(call entry_field,$(entry),2)) \
@@ -406,11 +417,16 @@ $(foreach entry,$(CLUSTER_ENTRIES),$(eval \
 TESTS += $(CLUSTER_TESTS)
 test-results: $(CLUSTER_RESULTS)
 
-.PHONY: test-cluster
+.PHONY: test-cluster test-cluster-more
 test-cluster:
 	@rm -f $(CLUSTER_RESULTS)
 	@$(MAKE) --no-print-directory $(CLUSTER_RESULTS)
 	@scripts/test_summary.sh $(CLUSTER_TESTS)
+
+test-cluster-more:
+	@rm -f $(CLUSTER_MORE_RESULTS)
+	@$(MAKE) --no-print-directory $(CLUSTER_MORE_RESULTS)
+	@scripts/test_summary.sh $(CLUSTER_MORE_TESTS)
 
 # Load-store unit tests: tb_gzws_lsu on gzws_lsu with the memory model. dv/tests/lsu_tests.list
 # has the format of tests.list, where build r is the unit at its default sizes and small is the

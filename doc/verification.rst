@@ -9,6 +9,9 @@ unit models, or from an independent implementation such as OpenSSL, and never
 from the design. Internal invariants are checked by concurrent assertions in
 bound checker modules (``dv/checkers``), which run in every test.
 
+The load-store unit and the cluster of the issue stage with that unit have a
+chapter of their own (``doc/verification_lsu.rst``).
+
 Reference model
 ---------------
 

@@ -515,8 +515,9 @@ module tb_gzws_cluster
     $display("FIGURE line_reads=%0d lines=%0d %0s", line_reads, load_lines.size(),
              met ? "MET" : "MISSED");
     if (!met)
-      issue.log.end_error(
-          $sformatf("%0d line reads for %0d distinct lines loaded", line_reads, load_lines.size()));
+      gzws_run_end_pkg::miss(
+          "line_reads", $sformatf(
+          "%0d line reads for %0d distinct lines loaded", line_reads, load_lines.size()));
   endfunction
 
   function automatic void copy_word(int unsigned address);

@@ -38,7 +38,13 @@ designed for 400 MHz on ASAP7.
 
 ### Load-store unit
 
-The load-store unit is described in `doc/interface.rst`.
+`gzws_lsu` (file list `rtl/gzws_lsu.f`) sits on the issue stage's LSU dispatch and writeback ports and talks to the next memory level through one request and one response port.
+
+- Gather slots (64) for accepted sub-warps, whose lanes are coalesced into line accesses, one per cycle, with registered ready at every stage.
+- Non-blocking write-through L1 of 64 sets x 4 ways x 64 B: tags and way states in flops with a one-cycle lookup, data in 16 single-port column RAMs.
+- 32 MSHRs of up to 8 waiting accesses, so the sub-warps of a large warp make one read per line. A store to a line being read never waits, and the line is then not installed.
+- Sub-warps take effect in acceptance order. One in-order request queue and per-line order at the memory side keep that true through memory.
+- Error records with an interrupt, invalidation by register, a drained flag, counters with stall cycles by cause, a C header (`include/gzws_lsu_regs.h`), and Murphi models of its protocol and pipeline (`make model`).
 
 ## Files
 
@@ -57,11 +63,15 @@ The load-store unit is described in `doc/interface.rst`.
 | `include/` | C register header |
 | `scripts/` | the build, run, summary, sweep, mutant and fixture scripts that the Makefile calls |
 | **Load-store unit** | |
-| `gzws_lsu*` | described in `doc/interface.rst` |
+| `rtl/gzws_lsu*.sv`, `rtl/gzws_lsu_types.svh`, `rtl/gzws_lsu.f` | RTL of the unit, its records and file list |
+| `dv/tb/tb_gzws_lsu.sv`, `dv/tb/gzws_lsu_mem_model.sv`, `dv/model/gzws_lsu_ref_model.sv` | unit testbench, memory model and reference model of the memory rules |
+| `dv/tb/tb_gzws_cluster.sv`, `dv/elab/gzws_cluster.sv` | cluster testbench and netlist: both builds of the issue stage with the unit |
+| `dv/murphi/` | Murphi models of the memory protocol and of the tag and data stages |
+| `doc/verification_lsu.rst` | the unit's testbenches, models, tests and figures |
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Icarus Verilog and the OpenROAD flow scripts with the ASAP7 platform, all expected on PATH, and ccache, which the simulation builds use when it is installed. Both builds compile `rtl/gzws.f`, and the parameters of `gzws_top` select the build: their defaults are build R, and `rtl/gzws_params.mk` gives those of build C and of the layout sizes. CI (`.ci/run`) runs `make lint` (Verilator -Wall and slang on both builds), `make test` (every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`, ending with `N passed, N failed`, where a test named in `dv/tests/known_failing.list` is reported with its reason and not counted as failed), `make elab` (Yosys on both builds and on a netlist with an instance of each, failing on any latch, combinational loop, undriven or multiply driven net), `make formal`, `make coverage` and `make mutants`. Outside CI, `make sweep`, `make perf-seeds` and `make perf-groups` run the parameter sweep and the issue-rate sets, `make synth` synthesizes both builds at full size, `make pnr` lays out the whole top of build R (`BUILD=c` for build C) at the reduced sizes of `GZWS_PARAMS_layout` (4 warps of 32 threads on 2 lanes, 2 banks per lane, 2 collectors, 16 registers and a stack of 8), `make cells` counts cells per unit, `make gate` runs the final netlist, and `make equiv` proves with eqy that the whole top is equivalent to that of a reference commit.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Icarus Verilog and the OpenROAD flow scripts with the ASAP7 platform, all expected on PATH, and ccache, which the simulation builds use when it is installed. Both builds compile `rtl/gzws.f`, and the parameters of `gzws_top` select the build: their defaults are build R, and `rtl/gzws_params.mk` gives those of build C and of the layout sizes. CI (`.ci/run`) runs `make lint` (Verilator -Wall and slang on both builds), `make test` (every entry of `dv/tests/tests.list` and `dv/tests/kernels.list`, ending with `N passed, N failed`, where a test named in `dv/tests/known_failing.list` is reported with its reason and not counted as failed), `make elab` (Yosys on both builds and on a netlist with an instance of each, failing on any latch, combinational loop, undriven or multiply driven net), `make formal`, `make coverage` and `make mutants`. Outside CI, `make sweep`, `make perf-seeds` and `make perf-groups` run the parameter sweep and the issue-rate sets, `make synth` synthesizes both builds at full size, `make pnr` lays out the whole top of build R (`BUILD=c` for build C) at the reduced sizes of `GZWS_PARAMS_layout` (4 warps of 32 threads on 2 lanes, 2 banks per lane, 2 collectors, 16 registers and a stack of 8), `make cells` counts cells per unit, `make gate` runs the final netlist, and `make equiv` proves with eqy that the whole top is equivalent to that of a reference commit. The load-store unit joins `make lint`, `make elab` (alone and in the cluster netlist) and `make test` (`dv/tests/lsu_tests.list` and `dv/tests/cluster_tests.list`, also run alone by `make test-lsu` and `make test-cluster`, while `make test-cluster-more` runs the cluster entries kept out of CI); `make synth BUILDS=lsu` and `make cells BUILD=lsu` synthesize it at its default sizes, and `make model` runs its Murphi models (Debian package rumur).
 
 ## Measured results
 
@@ -78,9 +88,7 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | collect latency median and 99th percentile, and sub-warp rate, of the operand path alone, writes on half of the cycles | 2 and 6, and 0.9 | 2 and 4, and 0.995 | 2 and 4, and 1.000 | | `make test` (`operand`, `operand_c`) |
 | issue-slot use, 16 warps, one load per eight ALU ops, load latency 100 to 300 | 70 % | 96.6 % | 95.8 % | | `make test` (`perf_slot_use`) |
 | lowest issue rate over seeds 32 to 41, full, one-row and scattered masks | 0.9 | 0.9991, 0.9595, 0.9980 | 0.9991, 0.9548, 0.9407 | 0.9989, 0.9595, 0.9350 | `make perf-seeds` |
-| issue rate at fetch-group sizes 1, 2, 4 and 16, full masks | 0.9 | | 0.999, 0.999, 0.999, 1.000 | | `make perf-groups` |
-| the same, one-row masks | 0.9 | | 0.961, 0.958, 0.958, 0.958 | | `make perf-groups` |
-| the same, scattered masks | 0.9 | | 0.951, 0.945, 0.947, 0.947 | | `make perf-groups` |
+| issue rate at fetch-group sizes 1, 2, 4 and 16; full, one-row and scattered masks | 0.9 | | full 0.999, 0.999, 0.999, 1.000; one-row 0.961, 0.958, 0.958, 0.958; scattered 0.951, 0.945, 0.947, 0.947 | | `make perf-groups` |
 | parameter sweep, 16 builds of 9 points | every run passes or is a listed known failure | 359 runs passed, none failed, 6 known failures (the rate kernels at `two_banks`) | | | `make sweep` |
 | issue rate at 8 warps, 4 banks and 4 collectors, full, one-row and scattered masks | 0.9 | 0.998, 0.948, 0.997 | 0.998, 0.948, 0.915 | | `make sweep` (`eight_warps`) |
 | collect latency median and 99th percentile at 8 warps, 4 banks and 4 collectors, writing records on about half of the cycles | 2 and 6 | 1 and 4 | 1 and 4 | | `make sweep` (`eight_warps`, `perf_collect_latency`) |
@@ -99,31 +107,32 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
 | CI wall and processor time in a clean clone, 8 jobs | half an hour, 6,000 s | 1828 s and 5,320 s on commit b56add8 | | | `.ci/run` |
 
-The collect-latency median of 2 is the specification's target at half
-writeback load. The `perf_seeds_*` kernels check it at full load as well, and
-the runs that miss that stricter check are known failures.
+The load-store unit's figures, at its default sizes:
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| load-hit stream of one-line sub-warps, in and out | 0.95 sub-warps per cycle | 1.000 and 1.000 | `make test` (`lsu-perf_hit_rate`) |
+| hit latency, dispatch handshake to `writeback_valid` | 8 cycles or less | 8 | `make test` (`lsu-perf_hit_latency`) |
+| memory reads per distinct line, full-warp load, unit-stride and broadcast, R and C shapes | 1 | 1 | `make test` (`lsu-perf_line_reads_r`, `lsu-perf_line_reads_c`) |
+| issue-slot use with the issue stage: 16 full warps, a missing unit-stride load per eight ALU ops, memory latency 100 to 300 | 70 % | 95.1 % (build R), 95.7 % (build C) | `make test` (`cluster-perf_cluster_slot_use`, `cluster-perf_cluster_slot_use-c`) |
+
+The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
 
 ## Release status
 
-Release 1.0 is build R on commit 2b476a3. Its whole top was laid out on that
-commit at the layout sizes and passed `make pnr` and `make gate`.
+Release 1.0 is build R on commit 2b476a3. Its whole top was laid out on that commit at the layout sizes and passed `make pnr` and `make gate`.
 
-Release 2.0 adds build C on commit b21c14f, whose build C layout passed
-`make pnr BUILD=c` and `make gate BUILD=c`. Build R keeps the layout of commit
-2b476a3, and `make equiv` proved the whole top of build R on commit b21c14f
-equivalent to it at the layout sizes.
+Release 2.0 adds build C on commit b21c14f, whose build C layout passed `make pnr BUILD=c` and `make gate BUILD=c`. Build R keeps the layout of commit 2b476a3, and `make equiv` proved the whole top of build R on commit b21c14f equivalent to it at the layout sizes.
 
-Release 3.0 is commit ff3d404. It adds the parameter sweep over the points of
-`dv/tests/sweep.list`, barriers that count exited warps, the stack-overflow
-trap and reset under traffic. Its layouts are those of commit 2b476a3 (build
-R) and commit b21c14f (build C). On commit ff3d404, `make equiv` proved build
-R equivalent to commit 2b476a3, and `make equiv BUILD=c EQUIV_REF=b21c14f`
-proved build C equivalent to commit b21c14f, both at the layout sizes.
-`make gate` did not build its testbench on this commit. With that fixed
-(commit 5dd9f38, testbench only), `make gate GATE_STAGE=synth` passes on the
-synthesized netlists of both builds at the layout sizes.
+Release 3.0 is commit ff3d404. It adds the parameter sweep over the points of `dv/tests/sweep.list`, barriers that count exited warps, the stack-overflow trap and reset under traffic. Its layouts are those of commit 2b476a3 (build R) and commit b21c14f (build C). On commit ff3d404, `make equiv` proved build R equivalent to commit 2b476a3, and `make equiv BUILD=c EQUIV_REF=b21c14f` proved build C equivalent to commit b21c14f, both at the layout sizes. `make gate` did not build its testbench on this commit. With that fixed (commit 5dd9f38, testbench only), `make gate GATE_STAGE=synth` passes on the synthesized netlists of both builds at the layout sizes.
+
+The load-store unit is on the current RTL only and is not part of a release (known issues).
 
 ## Known issues
+
+- The load-store unit is not a release: it has no SymbiYosys proofs yet, and the closure of its coverage, the sweep of its parameter ranges and its layout have not been run.
+- The gather slots of the load-store unit hold their data words in 32,768 flops (about 190,000 cells); one-read one-write arrays, which the plan allows, have not been compared.
+- The load-store unit's hit latency is 8 cycles, exactly its target.
 
 - `make equiv EQUIV_SIZE=full` has not been completed on either build, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
 - `make pnr PNR_UNITS=units` (layout unit by unit) has not been run on the current RTL.
@@ -136,7 +145,5 @@ synthesized netlists of both builds at the layout sizes.
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
 - A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
-- Build C's parameter values are written twice, in `BUILD_C` of `gzws_pkg` and in `GZWS_PARAMS_c` of `rtl/gzws_params.mk`, and `syn/config.mk` repeats build R's values for a unit laid out alone. No check compares them.
-- A test listed in `dv/tests/known_failing.list` counts as a known failure whatever makes it fail, so a listed run that fails for another reason is not reported as failed.
 - `scripts/sim_build.sh` leaves the mark of the previous build in place while it builds again, so a run started outside make during a rebuild uses the old binary.
 - A run stopped by an assertion ends without its end-of-run figures and without coverage data, because Verilator exits before the final blocks.
