@@ -159,7 +159,7 @@ while read -r source; do
   uncovered=$(awk 'FNR > 1 && /^[%~]/ && ++count <= 8 { print FNR - 1 }' "$report/annotated/$file" | paste -sd ' ' -) ||
     fail "no annotated $file in $report/annotated"
   printf '%-26s %s %s  %s\n' "$file" "$(column "$name" line)" "$(column "$name" branch)" "$uncovered"
-done < <(grep '^rtl/.*\.sv$' rtl/gzws.f | sort -u; ls rtl/*.svh)
+done < <(grep -h '^rtl/.*\.sv$' rtl/gzws.f rtl/gzws_lsu.f | sort -u; ls rtl/*.svh)
 printf '%-26s %s %s\n' total "$(column all line)" "$(column all branch)"
 
 # a line or branch point outside the files of the table would count in the total alone
