@@ -646,7 +646,7 @@ outstanding marks its MSHR no-install: the fill serves the loads merged before
 the store and leaves the way INVALID, and a load of that line behind the store
 waits in T until the fill frees the way.
 
-The protocol models (see :doc:`verification`) fixed the following timing,
+The protocol models (see :doc:`verification_lsu`) fixed the following timing,
 which the RTL keeps:
 
 * The fill register is loaded at the end of the cycle that takes a read

@@ -7,7 +7,9 @@ forward read data and to hold writes in slots per bank (DR20 to DR24). A fault
 of the plan found later by a proof is kept in the same table (DR25). Two later
 changes were reviewed the same way, each by one reviewer: the scheduler's
 two-level pick (DR26 to DR31) and the held fetch credits with lane-by-lane
-launch writes (DR32 to DR36). The tables keep every fault they could show, with the fix taken and the test or
+launch writes (DR32 to DR36). The load-store unit's plan was reviewed the
+same way (DR40 to DR44), and its protocol models added DR45 and DR46. The
+tables keep every fault they could show, with the fix taken and the test or
 run that covers it. Test names are kernels in
 ``dv/tests/cases`` (run by ``make test``), testbench tests in
 ``dv/tests/tests.list``, unit testbenches in ``dv/units`` and checker

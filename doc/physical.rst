@@ -349,3 +349,58 @@ The register-bank macros block M1 to M4 over their whole area, so every pin
 channel and a via to M5. Pin access found an access point for every macro pin
 (450 planar points, none missing) and for every one of the 205,482
 standard-cell pins.
+
+Load-store unit
+---------------
+
+``make synth BUILDS=lsu`` synthesizes ``gzws_lsu`` alone at its default sizes
+(64 sets of 4 ways, 32 MSHRs of 8 targets, 64 slots, a request queue of 4) with
+the same configuration and constraints as the issue stage. The 16 column RAMs
+of the data array (256 x 32 each) map to ``fakeram7_256x32``. The tags, the
+MSHR target lists and the gather slots are flops by design, and the flow's
+memory limit is raised to 8 kbit for this build so that it takes the tag and
+target arrays.
+
+.. list-table:: Load-store unit at its default sizes (``make synth BUILDS=lsu``)
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - worst setup slack before placement, 2.5 ns clock
+     - +1114.9 ps
+     - +1667.5 ps
+   * - worst hold slack before placement
+     - +7.2 ps
+     - +16.8 ps
+   * - cells, macros and area
+     - 338,633 cells, 16 macros, 55,164 µm²
+     -
+
+The figures are of the RTL of commit 9068611. The gather unit has changed
+since (a slot is freed when its record is taken), and the run on the current
+RTL is given in the README when it has been made.
+
+``make cells BUILD=lsu`` synthesizes the unit with every module kept (RTL of
+commit a4eae60). Kept hierarchy stops optimization across module boundaries,
+so its total is above the flat figure.
+
+.. csv-table:: Load-store unit with every module kept (``make cells BUILD=lsu``)
+   :header: "Unit", "Cells", "Area (µm²)", "Flops", "Macros"
+
+   "u_addr", "16,907", "2,574.2", "3,346", "0"
+   "u_coalesce", "17,466", "2,081.1", "1,236", "0"
+   "u_tags", "53,401", "7,521.2", "10,040", "0"
+   "u_mshr", "38,394", "5,152.3", "6,758", "0"
+   "u_fill", "2,561", "375.0", "556", "0"
+   "u_data", "4,274", "6,101.5", "536", "16"
+   "u_gather", "202,711", "32,339.3", "42,692", "0"
+   "u_memq", "11,956", "1,678.6", "2,255", "0"
+   "u_csr", "2,962", "439.1", "496", "0"
+   "total", "350,632", "58,262.4", "67,915", "16"
+
+The gather unit is more than half of the cells, because each of its 64 slots
+keeps 16 data words, 16 word offsets and its record fields in flops, and every
+lane of every slot has a write enable from S and a read path into R. The plan
+allows one-read one-write arrays for the data words, and that alternative has
+not been synthesized. The unit has not been laid out.

@@ -835,6 +835,9 @@ memory side, invalidation, the LSU counters other than ``LOADS`` and
 without coverage points. ``make elab`` reads ``gzws_cluster``
 (``dv/elab/gzws_cluster.sv``) at the defaults, which are build R's.
 
+Mutants
+-------
+
 Rows M050 to M065 come from the draw ``scripts/mutants_draw.sh 65`` over the
 nine unit files of the load-store unit, without its package and its top level.
 Eight of the sixteen rows are control logic, and the table holds 33 control
@@ -939,4 +942,6 @@ waivers that it may have.
 ``scripts/mutants_run.sh M050 ... M065`` with ``MUTANT_JOBS=4`` took 951 s of
 processor time for these rows: 791 s building, 13 s running tests and 147 s
 in the eqy proof of M053. A build took 18 s to 64 s, depending on the load of
-the machine, which other jobs shared.
+the machine, which other jobs shared. In ``.ci/run``, where the compiler cache
+holds the objects of the test builds, ``make mutants`` took 1,511 s of
+processor time for all 65 rows.

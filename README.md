@@ -75,7 +75,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Ic
 
 ## Measured results
 
-Every figure is from the target named, on the current RTL unless a commit is given. The `make test` figures come from one run of `.ci/run` on commit b56add8, whose tree differs from that of commit ff3d404 in documents only. The "four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build `c4`).
+Every figure is from the target named, on the current RTL unless a commit is given. The `make test` figures come from one run of `.ci/run` on commit b3f6c6e. The "four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build `c4`).
 
 | Figure | Target | Build R | Build C | Four collectors | Measured by |
 |---|---|---|---|---|---|
@@ -95,17 +95,17 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | issue rate with two banks per lane, full and one-row masks, and the stream of `perf_collect_latency` | none (two single-port banks bound it at 0.67, and at 0.8 where half of the instructions write) | 0.656, 0.629 and 0.764 | 0.656, 0.629 and 0.764 | | `make sweep` (`two_banks`) |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) |
-| line and branch coverage of the RTL, both builds merged | 90 % | 100 % (435 of 435 lines after 3 listed exclusions, 485 of 485 branches) | | | `make coverage` |
-| test-plan cover points hit, both builds merged | all | 29 of 29 | | | `make coverage` |
+| line and branch coverage of the RTL, both builds and the load-store unit's unit testbenches merged | 90 % | 100 % (609 of 609 lines after 3 listed exclusions, 671 of 671 branches) | | | `make coverage` |
+| test-plan cover points hit, the same runs merged | all | 76 of 76 (47 of them the load-store unit's) | | | `make coverage` |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed, every task of the six files | | | `make formal` |
-| mutants of the 49 rows, every row not gone killed or resolved | at most two waived | 40 killed, 2 proved equivalent by eqy (M026, M028), 1 waived (M046), 6 gone (M012, M022 to M025, M033) | | | `make mutants` |
+| mutants of the 65 rows (M050 to M065 on the load-store unit), every row not gone killed or resolved | at most two waived | 54 killed, 3 proved equivalent by eqy (M026, M028, M053), 2 waived (M046, M059), 6 gone (M012, M022 to M025, M033) | | | `make mutants` |
 | full-size synthesis of build R at 400 MHz, setup slack at the slow corner | not negative | met (+914.6 ps) | | | `make synth` |
 | full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+820.7 ps) | | `make synth` |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 2b476a3: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed on commit b21c14f: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth`, `make gate GATE_STAGE=synth BUILD=c` |
 | whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
-| CI wall and processor time in a clean clone, 8 jobs | half an hour, 6,000 s | 1828 s and 5,320 s on commit b56add8 | | | `.ci/run` |
+| CI wall and processor time in a clean clone, 8 jobs, both blocks | half an hour, 7,000 s | 972 s and 5,619 s | | | `.ci/run` |
 
 The load-store unit's figures, at its default sizes:
 
@@ -115,6 +115,7 @@ The load-store unit's figures, at its default sizes:
 | hit latency, dispatch handshake to `writeback_valid` | 8 cycles or less | 8 | `make test` (`lsu-perf_hit_latency`) |
 | memory reads per distinct line, full-warp load, unit-stride and broadcast, R and C shapes | 1 | 1 | `make test` (`lsu-perf_line_reads_r`, `lsu-perf_line_reads_c`) |
 | issue-slot use with the issue stage: 16 full warps, a missing unit-stride load per eight ALU ops, memory latency 100 to 300 | 70 % | 95.1 % (build R), 95.7 % (build C) | `make test` (`cluster-perf_cluster_slot_use`, `cluster-perf_cluster_slot_use-c`) |
+| synthesis at 400 MHz, setup slack at the slow corner before placement | not negative | met (+1114.9 ps), 338,633 cells, commit 9068611 | `make synth BUILDS=lsu` |
 
 The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
 
@@ -130,13 +131,12 @@ The load-store unit is on the current RTL only and is not part of a release (kno
 
 ## Known issues
 
-- The load-store unit is not a release: it has no SymbiYosys proofs yet, and the closure of its coverage, the sweep of its parameter ranges and its layout have not been run.
+- The load-store unit is not a release: it has no SymbiYosys proofs yet, its coverage comes from its unit testbenches alone (its top-level and cluster binaries are built without coverage), and the sweep of its parameter ranges and its layout have not been run.
 - The gather slots of the load-store unit hold their data words in 32,768 flops (about 190,000 cells); one-read one-write arrays, which the plan allows, have not been compared.
 - The load-store unit's hit latency is 8 cycles, exactly its target.
 
 - `make equiv EQUIV_SIZE=full` has not been completed on either build, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
 - `make pnr PNR_UNITS=units` (layout unit by unit) has not been run on the current RTL.
-- A clean `.ci/run` took 1828 s of wall time, above the aim of half an hour, most of it in the formal stage (1770 s).
 - The collect-latency median at full writeback load is above the `perf_seeds_*` kernels' check of 2 on three one-row runs of each of builds R and C and on every scattered run of build C, also at four collectors, so these runs are listed known failures.
 - At the `two_banks` sweep point the three rate kernels miss their own checks, because two single-port banks bound the issue rate below 0.9. They are listed known failures.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes, far above the measured waits, so kernels with tight limits of their own catch the scheduler faults that the bound cannot.
