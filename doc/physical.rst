@@ -377,9 +377,9 @@ target arrays.
      - 338,633 cells, 16 macros, 55,164 µm²
      -
 
-The figures are of the RTL of commit 9068611. The gather unit has changed
-since (a slot is freed when its record is taken), and the run on the current
-RTL is given in the README when it has been made.
+The figures are of the RTL of commit 9068611. Since then the gather unit frees
+a slot when its record is taken and keeps its slot fields in packed arrays,
+and the unit has not been synthesized again.
 
 ``make cells BUILD=lsu`` synthesizes the unit with every module kept (RTL of
 commit a4eae60). Kept hierarchy stops optimization across module boundaries,
