@@ -368,18 +368,19 @@ target arrays.
      - Slow corner (WC)
      - Fast corner (BC)
    * - worst setup slack before placement, 2.5 ns clock
-     - +1114.9 ps
-     - +1667.5 ps
+     - +1108.3 ps
+     - +1666.8 ps
    * - worst hold slack before placement
      - +7.2 ps
      - +16.8 ps
    * - cells, macros and area
-     - 338,633 cells, 16 macros, 55,164 µm²
+     - 339,944 cells, 16 macros, 55,403 µm²
      -
 
-The figures are of the RTL of commit 9068611. Since then the gather unit frees
-a slot when its record is taken and keeps its slot fields in packed arrays,
-and the unit has not been synthesized again.
+The figures are of the current RTL (commit b3f6c6e), synthesized in 38
+minutes on a machine shared with simulation runs. The worst setup path runs
+from the fill unit's MSHR index through the MSHR file's target count and the
+fill's serve decision to the enable of a data-array macro.
 
 ``make cells BUILD=lsu`` synthesizes the unit with every module kept (RTL of
 commit a4eae60). Kept hierarchy stops optimization across module boundaries,

@@ -115,7 +115,7 @@ The load-store unit's figures, at its default sizes:
 | hit latency, dispatch handshake to `writeback_valid` | 8 cycles or less | 8 | `make test` (`lsu-perf_hit_latency`) |
 | memory reads per distinct line, full-warp load, unit-stride and broadcast, R and C shapes | 1 | 1 | `make test` (`lsu-perf_line_reads_r`, `lsu-perf_line_reads_c`) |
 | issue-slot use with the issue stage: 16 full warps, a missing unit-stride load per eight ALU ops, memory latency 100 to 300 | 70 % | 95.1 % (build R), 95.7 % (build C) | `make test` (`cluster-perf_cluster_slot_use`, `cluster-perf_cluster_slot_use-c`) |
-| synthesis at 400 MHz, setup slack at the slow corner before placement | not negative | met (+1114.9 ps), 338,633 cells, commit 9068611 | `make synth BUILDS=lsu` |
+| synthesis at 400 MHz, setup slack at the slow corner before placement | not negative | met (+1108.3 ps), 339,944 cells | `make synth BUILDS=lsu` |
 
 The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
 
