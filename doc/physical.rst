@@ -380,7 +380,8 @@ target arrays.
 The figures are of the current RTL (commit b3f6c6e), synthesized in 38
 minutes on a machine shared with simulation runs. The worst setup path runs
 from the fill unit's MSHR index through the MSHR file's target count and the
-fill's serve decision to the enable of a data-array macro.
+fill's serve decision, which selects the data request, to the address pins of a
+data-array macro.
 
 ``make cells BUILD=lsu`` synthesizes the unit with every module kept (RTL of
 commit a4eae60). Kept hierarchy stops optimization across module boundaries,
