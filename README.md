@@ -40,6 +40,12 @@ designed for 400 MHz on ASAP7.
 
 `gzws_lsu` (file list `rtl/gzws_lsu.f`) sits on the issue stage's LSU dispatch and writeback ports and talks to the next memory level through one request and one response port.
 
+```
+ dispatch -> [A/B accept, slot, address] -> [C coalesce] -> [T tags, states] -> [D data] -> [S select] -> [R return] -> writeback
+                                                 misses, stores |   ^ fill first                    ^ gather slots
+                                     memory <- [request queue] <-+  [fill register, MSHR file] <- memory responses
+```
+
 - Gather slots (64) for accepted sub-warps, whose lanes are coalesced into line accesses, one per cycle, with registered ready at every stage.
 - Non-blocking write-through L1 of 64 sets x 4 ways x 64 B: tags and way states in flops with a one-cycle lookup, data in 16 single-port column RAMs.
 - 32 MSHRs of up to 8 waiting accesses, so the sub-warps of a large warp make one read per line. A store to a line being read never waits, and the line is then not installed.
@@ -64,10 +70,8 @@ designed for 400 MHz on ASAP7.
 | `scripts/` | the build, run, summary, sweep, mutant and fixture scripts that the Makefile calls |
 | **Load-store unit** | |
 | `rtl/gzws_lsu*.sv`, `rtl/gzws_lsu_types.svh`, `rtl/gzws_lsu.f` | RTL of the unit, its records and file list |
-| `dv/tb/tb_gzws_lsu.sv`, `dv/tb/gzws_lsu_mem_model.sv`, `dv/model/gzws_lsu_ref_model.sv` | unit testbench, memory model and reference model of the memory rules |
-| `dv/tb/tb_gzws_cluster.sv`, `dv/elab/gzws_cluster.sv` | cluster testbench and netlist: both builds of the issue stage with the unit |
-| `dv/murphi/` | Murphi models of the memory protocol and of the tag and data stages |
-| `doc/verification_lsu.rst` | the unit's testbenches, models, tests and figures |
+| `dv/tb/tb_gzws_lsu.sv`, `dv/tb/gzws_lsu_mem_model.sv`, `dv/model/gzws_lsu_ref_model.sv`, `dv/tb/tb_gzws_cluster.sv`, `dv/elab/gzws_cluster.sv` | unit testbench, memory model, reference model of the memory rules, and the cluster testbench and netlist (the issue stage with the unit) |
+| `dv/murphi/`, `doc/verification_lsu.rst` | Murphi models of the memory protocol and of the tag and data stages, and the unit's verification chapter |
 
 ## Running
 
@@ -107,6 +111,8 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
 | CI wall and processor time in a clean clone, 8 jobs, both blocks | half an hour, 7,000 s | 972 s and 5,619 s | | | `.ci/run` |
 
+The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
+
 The load-store unit's figures, at its default sizes:
 
 | Figure | Target | Result | Measured by |
@@ -116,8 +122,6 @@ The load-store unit's figures, at its default sizes:
 | memory reads per distinct line, full-warp load, unit-stride and broadcast, R and C shapes | 1 | 1 | `make test` (`lsu-perf_line_reads_r`, `lsu-perf_line_reads_c`) |
 | issue-slot use with the issue stage: 16 full warps, a missing unit-stride load per eight ALU ops, memory latency 100 to 300 | 70 % | 95.1 % (build R), 95.7 % (build C) | `make test` (`cluster-perf_cluster_slot_use`, `cluster-perf_cluster_slot_use-c`) |
 | synthesis at 400 MHz, setup slack at the slow corner before placement | not negative | met (+1108.3 ps), 339,944 cells | `make synth BUILDS=lsu` |
-
-The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
 
 ## Release status
 
@@ -132,13 +136,10 @@ The load-store unit is on the current RTL only and is not part of a release (kno
 ## Known issues
 
 - The load-store unit is not a release: it has no SymbiYosys proofs yet, its coverage comes from its unit testbenches alone (its top-level and cluster binaries are built without coverage), and the sweep of its parameter ranges and its layout have not been run.
-- The gather slots of the load-store unit hold their data words in 32,768 flops (about 190,000 cells); one-read one-write arrays, which the plan allows, have not been compared.
-- The load-store unit's hit latency is 8 cycles, exactly its target.
-
+- The gather slots of the load-store unit hold their data words in 32,768 flops (about 190,000 cells); one-read one-write arrays, which the plan allows, have not been compared. Its hit latency of 8 cycles is exactly its target.
 - `make equiv EQUIV_SIZE=full` has not been completed on either build, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
 - `make pnr PNR_UNITS=units` (layout unit by unit) has not been run on the current RTL.
-- The collect-latency median at full writeback load is above the `perf_seeds_*` kernels' check of 2 on three one-row runs of each of builds R and C and on every scattered run of build C, also at four collectors, so these runs are listed known failures.
-- At the `two_banks` sweep point the three rate kernels miss their own checks, because two single-port banks bound the issue rate below 0.9. They are listed known failures.
+- Listed known failures: the collect-latency median at full writeback load is above the `perf_seeds_*` kernels' check of 2 on three one-row runs of each of builds R and C and on every scattered run of build C, also at four collectors; at the `two_banks` sweep point the three rate kernels miss their own checks, because two single-port banks bound the issue rate below 0.9.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes, far above the measured waits, so kernels with tight limits of their own catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle, which the rule allows and from which no wait grows.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
