@@ -438,30 +438,17 @@ LSU_PARAMS_small := L1_SETS=16 L1_WAYS=2 NUM_MSHRS=4 MSHR_TARGETS=2 NUM_SLOTS=8 
 LSU_ENTRIES := $(shell $(call list_entries,dv/tests/lsu_tests.list,))
 LSU_TESTS := $(foreach entry,$(LSU_ENTRIES),lsu-$(call entry_field,$(entry),1))
 LSU_RESULTS := $(addprefix build/test/,$(addsuffix .result,$(LSU_TESTS)))
-LSU_TB_FILES := dv/checkers/gzws_run_end_pkg.sv dv/model/gzws_lsu_ref_model.sv \
-	dv/tb/gzws_lsu_tb_pkg.sv dv/tb/gzws_lsu_mem_model.sv dv/tb/tb_gzws_lsu.sv
-LSU_UNITS := $(basename $(notdir $(filter %.sv,$(shell cat $(LSU_FILE_LIST) 2>/dev/null))))
-LSU_CHECKERS := $(sort $(foreach unit,$(LSU_UNITS),$(wildcard dv/checkers/$(unit)_checker.sv)))
-
-# The test sequence is one coroutine of megabytes of C++, so its file is compiled without
-# optimization, as scripts/sim_build.sh does for the top-level testbench.
-$(addprefix build/lsu-tb/,$(addsuffix /built,$(LSU_BUILDS))): build/lsu-tb/%/built: $(RTL_FILES) $(DV_FILES)
-	@mkdir -p $(@D)
-	@if $(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal -Werror-USERFATAL $(WAIVERS) \
-	    --x-assign unique --x-initial unique --top-module tb_gzws_lsu --Mdir $(@D) -o sim \
-	    $(addprefix -G,$(LSU_PARAMS_$*)) -f $(LSU_FILE_LIST) $(LSU_CHECKERS) $(LSU_TB_FILES) \
-	    > $(@D)/build.log 2>&1 && \
-	  awk '/^VlCoroutine .*\) \{$$/ { start = FNR } /^}/ && start { if (FNR - start > 5000) print FILENAME; start = 0 }' \
-	    $(@D)/*.cpp | sort -u | sed 's|^.*/\(.*\)\.cpp$$|\1.o: override OPT_FAST = -O0\n\1.o: override VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n\1.o: $$(VK_PCH_H).slow.gch|' \
-	    > $(@D)/cold.mk && \
-	  $(MAKE) -C $(@D) -j $(SIM_JOBS) -f Vtb_gzws_lsu.mk -f cold.mk OPT_FAST=-O1 OPT_SLOW=-O0 \
-	    OPT_GLOBAL=-O1 sim >> $(@D)/build.log 2>&1; \
-	then echo ok > $@; else echo failed > $@; fi
+# the binaries are build/sim/top-lsu-BUILD
+$(foreach build,$(LSU_BUILDS),$(eval \
+  build/sim/top-lsu-$(build)/built: $(RTL_FILES) $(DV_FILES) scripts/sim_build.sh ; \
+	@SIM_TOP=tb_gzws_lsu SIM_NAME=lsu-$(build) SIM_FILE_LIST=$(LSU_FILE_LIST) \
+	  SIM_PARAMS="$(LSU_PARAMS_$(build))" SIM_COVERAGE=0 SIM_JOBS=$(SIM_JOBS) \
+	  scripts/sim_build.sh top $(build)))
 
 $(foreach entry,$(LSU_ENTRIES),$(eval \
-  build/test/lsu-$(call entry_field,$(entry),1).result: build/lsu-tb/$(call entry_field,$(entry),4)/built ; \
+  build/test/lsu-$(call entry_field,$(entry),1).result: build/sim/top-lsu-$(call entry_field,$(entry),4)/built ; \
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh lsu-$(call entry_field,$(entry),1) \
-	  $(call entry_field,$(entry),2) build/lsu-tb/$(call entry_field,$(entry),4) \
+	  $(call entry_field,$(entry),2) build/sim/top-lsu-$(call entry_field,$(entry),4) \
 	  $(call entry_field,$(entry),3)))
 
 TESTS += $(LSU_TESTS)

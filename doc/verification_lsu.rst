@@ -315,12 +315,12 @@ Make targets
        ``build/test/lsu-KEY.result``
    * - ``make test-lsu``
      - runs the load-store unit tests alone and prints their summary
-   * - ``make build/lsu-tb/BUILD/built``
+   * - ``make build/sim/top-lsu-BUILD/built``
      - builds the testbench of one build
 
 A key is the test name, followed by the seed when the name is listed more than
 once on one build, and by ``-small`` on build small. A test is run by hand as
-``build/lsu-tb/BUILD/sim +test=NAME +seed=SEED``, and ``+instructions=N``
+``build/sim/top-lsu-BUILD/sim +test=NAME +seed=SEED``, and ``+instructions=N``
 changes the length of the random tests (1500 instructions by default).
 
 Protocol models

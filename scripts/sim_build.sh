@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # usage: sim_build.sh unit NAME BUILD | top BUILD
 # SIM_PARAMS holds the parameters (NAME=VALUE ...) that the build gives the testbench top in
-# place of its defaults, which are build R's. SIM_EXTRA_LIST names a second file list for a
-# top-level testbench, such as the load-store unit's for the cluster testbench.
+# place of its defaults, which are build R's. SIM_FILE_LIST names the design's file list of a
+# top-level testbench in place of rtl/gzws.f, such as the load-store unit's for its own
+# testbench, and SIM_EXTRA_LIST a second list, such as that one for the cluster testbench.
 set -uo pipefail
 . "$(dirname "$0")/slang_params.sh"
 
 kind=$1
 name=$2
 build=${3:-$2}
-file_list=rtl/gzws.f
+file_list=${SIM_FILE_LIST:-rtl/gzws.f}
 if [ "$kind" = unit ]; then
   out=build/sim/unit-$name
   [ "$build" = r ] || out=${out}_$build
