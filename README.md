@@ -79,7 +79,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Ic
 
 ## Measured results
 
-Every figure is from the target named, on the current RTL unless a commit is given. The `make test` figures come from one run of `.ci/run` on commit b3f6c6e. The "four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build `c4`).
+Every figure is from the target named, on the current RTL unless a commit is given. The `make test` figures come from one run of `.ci/run` on commit 8f175ed. The "four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build `c4`).
 
 | Figure | Target | Build R | Build C | Four collectors | Measured by |
 |---|---|---|---|---|---|
@@ -109,7 +109,7 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth`, `make gate GATE_STAGE=synth BUILD=c` |
 | whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
-| CI wall and processor time in a clean clone, 8 jobs, both blocks | half an hour, 7,000 s | 972 s and 5,619 s | | | `.ci/run` |
+| CI wall and processor time in a clean clone, 8 jobs, both blocks | half an hour, 7,000 s | 766 s and 4,401 s | | | `.ci/run` |
 
 The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
 
