@@ -52,8 +52,7 @@ module gzws_ibuf
   warp_t                       instr_warp;
   logic                        instr_warp_exists;
   logic                        instr_in_flush;
-  logic                        instr_popped;
-  logic                        instr_room;
+  logic                        instr_credit;
   logic                        instr_live;
   logic        [NUM_WARPS-1:0] instr_decode;
   logic        [NUM_WARPS-1:0] pop_decode;
@@ -108,8 +107,6 @@ module gzws_ibuf
   assign instr_warp = fetch_instr.warp;
   assign instr_in_flush = (reconv_ibuf_ctrl_valid && reconv_ibuf_ctrl.warp == instr_warp) ||
       (fetch_ctrl_valid_q && fetch_ctrl_q.warp == instr_warp);
-  assign instr_popped = pop_valid && sched_ibuf_pop_warp_s0 == instr_warp;
-  assign instr_room = (instr_decode & next_valid_q) == '0 || instr_popped;
   assign instr_warp_exists = instr_decode != '0;
 
   // lookups by decode, so a warp index past NUM_WARPS matches nothing
@@ -124,12 +121,25 @@ module gzws_ibuf
     end
   end
 
+  // A warp has a credit while its valid entries and held credits, at the start of the
+  // cycle, are fewer than IBUF_DEPTH. A pop in this cycle or a credit held behind control
+  // flow is no credit of the fetch model's, so neither makes room.
+  always_comb begin
+    instr_credit = 1'b0;
+    for (int warp = 0; warp < NUM_WARPS; warp++) begin
+      if (instr_decode[warp]) begin
+        instr_credit = int'(head_valid_q[warp]) + int'(next_valid_q[warp]) +
+            int'(credit_held_q[warp]) < IBUF_DEPTH;
+      end
+    end
+  end
+
   assign instr_live   = fetch_instr_valid && instr_warp_exists && !instr_in_flush;
-  assign instr_accept = instr_live && instr_state == WARP_RUNNING && instr_room;
+  assign instr_accept = instr_live && instr_state == WARP_RUNNING && instr_credit;
 
   always_comb begin
     instr_error = '0;
-    instr_error[ERR_FETCH_NO_ENTRY] = instr_live && instr_state == WARP_RUNNING && !instr_room;
+    instr_error[ERR_FETCH_NO_ENTRY] = instr_live && instr_state == WARP_RUNNING && !instr_credit;
     instr_error[ERR_FETCH_DEAD_WARP] = fetch_instr_valid &&
         (!instr_warp_exists || (!instr_in_flush && instr_state == WARP_IDLE));
   end
