@@ -284,14 +284,20 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn
 
 # both shipped builds at full size, each checked even when the other fails
+# Each run starts from an empty work area, so no report of an earlier run, RTL or setting
+# is read, and a failed flow step fails the build without a check.
+flow_area = $(foreach dir,logs reports results objects,$(1)/$(dir)/asap7/$(2)/base)
+
 synth:
 	@status=0; for build in $(BUILDS); do \
-	  $(FLOW_MAKE) GZWS_BUILD=$$build synth && \
-	  $(FLOW_MAKE) GZWS_BUILD=$$build run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
-	    RUN_LOG_NAME_STEM=1_3_timing > /dev/null; \
+	  rm -rf $(call flow_area,build/syn,gzws_$$build); \
 	  echo "build $$build"; \
-	  syn/check_reports.sh synth build/syn/logs/asap7/gzws_$$build/base \
-	    build/syn/reports/asap7/gzws_$$build/base || status=1; \
+	  if $(FLOW_MAKE) GZWS_BUILD=$$build synth && \
+	    $(FLOW_MAKE) GZWS_BUILD=$$build run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	      RUN_LOG_NAME_STEM=1_3_timing > /dev/null; then \
+	    syn/check_reports.sh synth build/syn/logs/asap7/gzws_$$build/base \
+	      build/syn/reports/asap7/gzws_$$build/base || status=1; \
+	  else echo "synth failed: a flow step of build $$build failed"; status=1; fi; \
 	done; exit $$status
 
 # Layout of the whole top at the reduced sizes of GZWS_PARAMS_layout, in its own work area.
@@ -308,11 +314,13 @@ pnr:
 	@status=0; for unit in $(if $(filter units,$(PNR_UNITS)),$(LAYOUT_UNITS),$(PNR_UNITS)); do \
 	  suffix=_$${unit#gzws_}; [ "$$suffix" = _top ] && suffix=; \
 	  area=asap7/gzws_$(BUILD)_layout$$suffix/base; \
-	  $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
-	  $(PNR_MAKE) GZWS_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
-	    RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null; \
+	  rm -rf $(call flow_area,build/pnr,gzws_$(BUILD)_layout$$suffix); \
 	  echo "unit $$unit"; \
-	  syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
+	  if $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
+	    $(PNR_MAKE) GZWS_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	      RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null; then \
+	    syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
+	  else echo "pnr failed: a flow step of unit $$unit failed"; status=1; fi; \
 	done; exit $$status
 
 # cell, area and flop counts per module instance and per unit of the layout build (of the
