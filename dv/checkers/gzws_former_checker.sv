@@ -109,7 +109,7 @@ module gzws_former_checker
       former_operand_alloc_c0.pc == expected.instr.pc &&
       former_operand_alloc_c0.tag.dst_reg == expected.instr.dst_reg &&
       former_operand_alloc_c0.tag.dst_valid == expected.instr.dst_valid &&
-      former_operand_alloc_c0.tag.branch == expected.instr.branch &&
+      former_operand_alloc_c0.tag.branch == (expected.instr.branch && expected.instr.unit == UNIT_ALU) &&
       former_operand_alloc_c0.src_valid == expected.instr.src_valid &&
       former_operand_alloc_c0.src_reg == expected.instr.src_reg;
 
