@@ -510,8 +510,9 @@ immediate post-dominator).
      - illegal
      - illegal-instruction trap
 
-CTRL instructions retire in the block and are never dispatched. An instruction
-whose ``unit`` is 5 to 7 is illegal.
+CTRL instructions retire in the block and are never dispatched. Their
+register, immediate and ``branch`` fields are ignored. An instruction whose
+``unit`` is 5 to 7 is illegal.
 
 Execution model
 ---------------
@@ -588,6 +589,8 @@ Launch interface
 
 A launch is a header beat followed by zero or more register beats, with
 ``last`` set on the final beat. ``header`` is set on the header beat only.
+The source holds ``launch_valid`` and the whole beat, unused fields included,
+stable until ``launch_ready``.
 
 The header gives the start PC, the thread count (1 to ``WARP_WIDTH``; threads 0
 to count - 1 are active), the workgroup index (0 to ``NUM_WARPS`` - 1) and the
@@ -622,24 +625,25 @@ Dispatch and writeback
 ----------------------
 
 Both directions use valid/ready. A dispatch port holds ``dispatch_valid`` and
-the payload stable until ``dispatch_ready``. A unit may hold ``dispatch_ready``
-low for any time.
+the payload stable until ``dispatch_ready``. A valid output and its payload
+never depend on the ready of the same cycle. A unit may hold
+``dispatch_ready`` low for any time.
 
 A unit returns exactly one record for each sub-warp it took, after at least one
 cycle and in any order, on its own writeback port. The record carries the tag,
 ``lane_valid`` and ``lane_row`` of the sub-warp unchanged, ``data`` for each
 valid lane, ``write`` equal to ``tag.dst_valid`` and not ``tag.branch``, and for
-a branch the ``taken`` bit of each valid lane. A unit holds ``writeback_valid``
-and the record stable until ``writeback_ready``. The block may hold
-``writeback_ready`` low for any time. A record that writes registers is taken
-when every register bank it writes has a free write slot, and each bank then
-performs its own writes, so the lanes of one record may be written in
-different cycles. A record is complete when its last lane is written. Records
-taken on one port are retired in the order they were taken, at most one per
-cycle, and only a retired record counts as returned for the scoreboard, the
-unit's credit, warp completion and barriers. A branch record or a record
-without a write writes no bank and retires in its port's order like the
-others.
+a branch the ``taken`` bit of each valid lane. Data and taken bits of invalid
+lanes are ignored. A unit holds ``writeback_valid`` and the record stable until
+``writeback_ready``. The block may hold ``writeback_ready`` low for any time. A
+record that writes registers is taken when every register bank it writes has a
+free write slot, and each bank then performs its own writes, so the lanes of one
+record may be written in different cycles. A record is complete when its last
+lane is written. Records taken on one port are retired in the order they were
+taken, at most one per cycle, and only a retired record counts as returned for
+the scoreboard, the unit's credit, warp completion and barriers. A branch record
+or a record without a write writes no bank and retires in its port's order like
+the others.
 
 Every unit must be able to hold the sub-warps that the block may send it: at
 most 32 outstanding sub-warps for the ALU, MUL and SFU and 128 for the LSU,
@@ -673,7 +677,8 @@ records of all its sub-warps have returned. With *T* the set of threads whose
 
   The not-taken path, when pushed, is the new top and runs first without a
   redirect. When only the taken path is pushed, the stream is redirected to
-  ``target``. When neither is pushed the stream continues at pc + 1.
+  ``target``. When neither is pushed the stream continues at the top entry's
+  pc, which is pc + 1 unless the top entry was removed.
 
 A push that would make the stack hold more than ``STACK_DEPTH`` entries raises
 the stack-overflow trap (see `Errors and traps`_) and leaves the stack as it
@@ -700,11 +705,11 @@ Other control instructions
   top's pc unless the instruction after the EXIT is already at the head of the
   warp's buffer with that pc. Such a redirect may therefore name the pc the
   stream would have reached anyway. It changes fetch timing only, never the
-  issue trace. When the base
-  entry's mask is empty after the exited set is removed, the warp has finished.
-  It stops fetching (STOP), completes once every record of its dispatched
-  sub-warps has returned, and presents ``done`` with ``trapped`` clear. Its slot
-  is then free for a new launch.
+  issue trace. When the base entry's mask is empty after the exited set is
+  removed, or when the stack is empty, the warp has finished. It stops
+  fetching (STOP), completes once every record of its dispatched sub-warps has
+  returned, and presents ``done`` with ``trapped`` clear. Its slot is then free
+  for a new launch.
 * BAR makes the warp wait at its workgroup's barrier. The warp counts as
   arrived once every record of its dispatched sub-warps has returned. The
   barrier opens when the number of arrived warps plus the number of completed
@@ -1060,7 +1065,8 @@ LSU ports
      - read data: the line, word *w* in element *w*; acknowledge: ignored
 
 Every handshake is valid/ready: a transfer happens in a cycle with both high.
-A valid output stays high with its record unchanged until it is taken. The unit
+A valid output stays high with its record unchanged until it is taken. A valid
+output and its payload never depend on the ready of the same cycle. The unit
 never makes ``dispatch_ready`` or ``mem_response_ready`` depend on the valid
 signal or record of the same cycle.
 
@@ -1089,10 +1095,11 @@ The address of lane *l* is ``operand[0][l]`` + ``imm`` modulo 2\ :sup:`32`.
      - no memory access; the OPCODE error is recorded
      - ``data`` zero; ``write`` = ``tag.dst_valid``
 
-Every record carries the sub-warp's ``tag``, ``lane_valid`` and ``lane_row``
-unchanged, ``taken`` zero, and zero data in every invalid lane. A sub-warp with
-no valid lane makes no access and returns its record. Records return in any
-order, one per accepted sub-warp.
+``tag.branch`` is clear on every LSU sub-warp. Every record carries the
+sub-warp's ``tag``, ``lane_valid`` and ``lane_row`` unchanged, ``taken`` zero,
+and zero data in every invalid lane. A sub-warp with no valid lane makes no
+access and returns its record. Records return in any order, one per accepted
+sub-warp.
 
 Memory order
 ~~~~~~~~~~~~

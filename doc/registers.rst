@@ -87,7 +87,7 @@ Register map
      - ``IDLE_CYCLES``
      - RW
      - 0
-     - idle issue-slot count
+     - cycles without a pick while a warp is live
 
 Identification and configuration
 --------------------------------
