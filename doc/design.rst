@@ -74,6 +74,11 @@ carries one instruction per cycle over all warps, so one-sub-warp instructions
 need every slot. A BAR holds nothing, because the barrier release sends no
 command and nothing fetched past the BAR is flushed.
 
+An arriving instruction is written only while the warp's valid entries and
+held credits, at the start of the cycle, are fewer than two, because neither a
+held credit nor the credit of a pop in the same cycle has reached the fetch
+model.
+
 A popped branch, JMP or EXIT counts as unresolved from the cycle after its pop
 until the reconvergence unit's ready flag for the warp is seen high, and the
 flag is ignored in the cycle after the pop, because the reconvergence unit sees

@@ -745,7 +745,7 @@ Errors and traps
    * - instruction for a warp not started since reset
      - dropped
      - error bit ``FETCH_DEAD_WARP``
-   * - instruction for a running warp with both entries full
+   * - instruction for a running warp without a credit
      - dropped
      - error bit ``FETCH_NO_ENTRY``
    * - record for a warp none of whose records is still to be taken
