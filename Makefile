@@ -280,24 +280,32 @@ sweep:
 	@SIM_JOBS=$(SWEEP_JOBS) SWEEP_POINTS="$(SWEEP_POINTS)" SWEEP_TESTS="$(SWEEP_TESTS)" scripts/sweep.sh dv/tests/sweep.list
 
 # synthesis and layout, outside CI
-FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn
+flow_make = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/build/$(1)
+flow_area = $(foreach dir,logs reports results objects,build/$(1)/$(dir)/asap7/$(2)/base)
+flow_results = build/$(1)/results/asap7/$(2)/base
+FLOW_MAKE = $(call flow_make,syn)
+
+# Every flow run starts from an empty work area and writes the stamp of syn/stamp.sh into it
+# first, so no report or netlist of an earlier run is read and each can be tied to its RTL,
+# settings and parameters. The stamp ends in flow complete only when every flow step passed
+# and no input changed during the run, and only then are the reports checked.
 
 # both shipped builds at full size, each checked even when the other fails
-# Each run starts from an empty work area, so no report of an earlier run, RTL or setting
-# is read, and a failed flow step fails the build without a check.
-flow_area = $(foreach dir,logs reports results objects,$(1)/$(dir)/asap7/$(2)/base)
-
 synth:
 	@status=0; for build in $(BUILDS); do \
-	  rm -rf $(call flow_area,build/syn,gzws_$$build); \
+	  results=$(call flow_results,syn,gzws_$$build); \
+	  rm -rf $(call flow_area,syn,gzws_$$build); \
 	  echo "build $$build"; \
-	  if $(FLOW_MAKE) GZWS_BUILD=$$build synth && \
+	  if mkdir -p $$results && syn/stamp.sh $$build full > $$results/stamp && \
+	    $(FLOW_MAKE) GZWS_BUILD=$$build synth && \
 	    $(FLOW_MAKE) GZWS_BUILD=$$build run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
-	      RUN_LOG_NAME_STEM=1_3_timing > /dev/null; then \
+	      RUN_LOG_NAME_STEM=1_3_timing > /dev/null && \
+	    syn/stamp.sh $$build full $$results/stamp; then \
+	    echo "flow complete" >> $$results/stamp; \
 	    syn/check_reports.sh synth build/syn/logs/asap7/gzws_$$build/base \
 	      build/syn/reports/asap7/gzws_$$build/base || status=1; \
-	  else echo "synth failed: a flow step of build $$build failed"; status=1; fi; \
+	  else echo "synth failed: the flow run of build $$build did not complete"; status=1; fi; \
 	done; exit $$status
 
 # Layout of the whole top at the reduced sizes of GZWS_PARAMS_layout, in its own work area.
@@ -306,21 +314,24 @@ synth:
 PNR_UNITS ?= gzws_top
 LAYOUT_UNITS = gzws_csr gzws_launch gzws_former gzws_scheduler gzws_scoreboard gzws_ibuf \
 	gzws_operand gzws_writeback gzws_dispatch gzws_reconv
-PNR_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
-	GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
+PNR_MAKE = $(call flow_make,pnr) GZWS_BUILD=$(BUILD) GZWS_SIZE=layout
 
 pnr:
 	@status=0; for unit in $(if $(filter units,$(PNR_UNITS)),$(LAYOUT_UNITS),$(PNR_UNITS)); do \
 	  suffix=_$${unit#gzws_}; [ "$$suffix" = _top ] && suffix=; \
-	  area=asap7/gzws_$(BUILD)_layout$$suffix/base; \
-	  rm -rf $(call flow_area,build/pnr,gzws_$(BUILD)_layout$$suffix); \
+	  design=gzws_$(BUILD)_layout$$suffix; \
+	  results=$(call flow_results,pnr,$$design); \
+	  rm -rf $(call flow_area,pnr,$$design); \
 	  echo "unit $$unit"; \
-	  if $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
+	  if mkdir -p $$results && syn/stamp.sh $(BUILD) layout > $$results/stamp && \
+	    $(PNR_MAKE) GZWS_UNIT=$$unit finish && \
 	    $(PNR_MAKE) GZWS_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
-	      RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null; then \
-	    syn/check_reports.sh pnr build/pnr/logs/$$area build/pnr/reports/$$area || status=1; \
-	  else echo "pnr failed: a flow step of unit $$unit failed"; status=1; fi; \
+	      RUN_LOG_NAME_STEM=6_3_pnr_report > /dev/null && \
+	    syn/stamp.sh $(BUILD) layout $$results/stamp; then \
+	    echo "flow complete" >> $$results/stamp; \
+	    syn/check_reports.sh pnr build/pnr/logs/asap7/$$design/base \
+	      build/pnr/reports/asap7/$$design/base || status=1; \
+	  else echo "pnr failed: the flow run of unit $$unit did not complete"; status=1; fi; \
 	done; exit $$status
 
 # cell, area and flop counts per module instance and per unit of the layout build (of the
@@ -328,28 +339,40 @@ pnr:
 # module kept, in its own work area, outside CI
 cells_size = $(if $(filter lsu,$(BUILD)),full,layout)
 cells_name = gzws_$(BUILD)$(if $(filter layout,$(cells_size)),_layout)
+CELLS_RESULTS = $(call flow_results,syn-hier,$(cells_name))
 
 cells:
-	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/build/syn-hier GZWS_BUILD=$(BUILD) GZWS_SIZE=$(cells_size) \
+	@rm -rf $(call flow_area,syn-hier,$(cells_name))
+	@mkdir -p $(CELLS_RESULTS)
+	@syn/stamp.sh $(BUILD) $(cells_size) > $(CELLS_RESULTS)/stamp
+	@$(call flow_make,syn-hier) GZWS_BUILD=$(BUILD) GZWS_SIZE=$(cells_size) \
 	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	@syn/stamp.sh $(BUILD) $(cells_size) $(CELLS_RESULTS)/stamp
+	@echo "flow complete" >> $(CELLS_RESULTS)/stamp
 	@awk -f syn/cells.awk build/syn-hier/reports/asap7/$(cells_name)/base/synth_stat.txt
 
-# Gate-level check, outside CI, of the final netlist of the last make pnr, or of the
-# synthesized netlist with GATE_STAGE=synth, which is synthesized afresh when the RTL changes.
+# Gate-level check, outside CI, of the final netlist of the last make pnr, or with
+# GATE_STAGE=synth of the layout build synthesized in build/syn-gate. A netlist is taken only
+# when its stamp ends in flow complete and matches the current tree. Otherwise the layout
+# build is synthesized again, and a final netlist fails the check.
 GATE_STAGE ?= final
-GATE_RESULTS = build/pnr/results/asap7/gzws_$(BUILD)_layout/base
+GATE_WORK = $(if $(filter synth,$(GATE_STAGE)),syn-gate,pnr)
+GATE_RESULTS = $(call flow_results,$(GATE_WORK),gzws_$(BUILD)_layout)
 GATE_NETLIST = $(GATE_RESULTS)/$(if $(filter synth,$(GATE_STAGE)),1_2_yosys.v,6_final.v)
 GATE_KERNEL ?= random_sixteen
 GATE_SEED ?= 1
+gate_stamp_ok = syn/stamp.sh $(BUILD) layout $(GATE_RESULTS)/stamp && \
+	grep -qx 'flow complete' $(GATE_RESULTS)/stamp
 
-# The flow follows the source files but not the parameters, so a change of the sizes or of
-# the file list synthesizes the netlist afresh.
-$(GATE_RESULTS)/1_2_yosys.v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.mk) syn/config.mk syn/gzws_ram_1rw.sv
-	@$(PNR_MAKE) clean_synth
-	@$(PNR_MAKE) synth
-
-gate: $(if $(filter synth,$(GATE_STAGE)),$(GATE_NETLIST))
+gate:
+	@case $(GATE_STAGE) in final|synth) ;; *) echo "gate: GATE_STAGE must be final or synth"; exit 1 ;; esac
+	@if [ $(GATE_STAGE) = synth ] && ! { $(gate_stamp_ok); } > /dev/null 2>&1; then \
+	  rm -rf $(call flow_area,$(GATE_WORK),gzws_$(BUILD)_layout) && mkdir -p $(GATE_RESULTS) && \
+	  syn/stamp.sh $(BUILD) layout > $(GATE_RESULTS)/stamp && \
+	  $(call flow_make,syn-gate) GZWS_BUILD=$(BUILD) GZWS_SIZE=layout synth && \
+	  syn/stamp.sh $(BUILD) layout $(GATE_RESULTS)/stamp && \
+	  echo "flow complete" >> $(GATE_RESULTS)/stamp; fi
+	@$(gate_stamp_ok) || { echo "gate: $(GATE_NETLIST) is not of a completed flow run on the current tree"; exit 1; }
 	@syn/gate.sh $(GATE_NETLIST) $(GATE_KERNEL) $(GATE_SEED) \
 	  $(call gzws_verilator_params,$(call gzws_merge_params,$(GZWS_PARAMS_$(BUILD)),$(GZWS_PARAMS_layout)))
 

@@ -33,6 +33,10 @@
 }
 
 END {
+  if (units == 0) {
+    print "cells: no module in the stat report" > "/dev/stderr"
+    exit 1
+  }
   printf "\n%-16s %7s %9s %6s %6s\n", "unit", "cells", "area", "flops", "macros"
   for (i = 1; i <= units; i++) {
     unit = order[i]
