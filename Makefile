@@ -499,14 +499,16 @@ MODEL_THREADS ?= 4
 .PHONY: model
 model:
 	@command -v rumur > /dev/null || { echo "rumur not found, install the Debian package rumur"; exit 1; }
-	@mkdir -p build/model
+	@rm -rf build/model && mkdir -p build/model
 	@status=0; for model in messages pipeline; do for ways in $(MODEL_WAYS); do \
 	  name=$$model-$$ways-way; \
 	  sed 's/^  NUM_WAYS: [0-9]*;/  NUM_WAYS: '$$ways';/' dv/murphi/gzws_lsu_$$model.m > build/model/$$name.m; \
 	  start=$$(date +%s); \
-	  if rumur -q --deadlock-detection stuck --threads $(MODEL_THREADS) -o build/model/$$name.c build/model/$$name.m && \
-	     cc -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread && \
-	     build/model/$$name > build/model/$$name.log 2>&1 && grep -q 'No error found' build/model/$$name.log; then \
+	  if grep -q "^  NUM_WAYS: $$ways;" build/model/$$name.m && \
+	     rumur -q --deadlock-detection stuck --threads $(MODEL_THREADS) -o build/model/$$name.c build/model/$$name.m \
+	       > build/model/$$name.log 2>&1 && \
+	     cc -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread >> build/model/$$name.log 2>&1 && \
+	     build/model/$$name >> build/model/$$name.log 2>&1 && grep -q 'No error found' build/model/$$name.log; then \
 	    echo "$$name: $$(grep -Eo '[0-9]+ states' build/model/$$name.log | tail -1), $$(($$(date +%s) - start)) s"; \
 	  else echo "$$name failed, see build/model/$$name.log"; status=1; fi; \
 	done; done; exit $$status
