@@ -77,7 +77,8 @@ command and nothing fetched past the BAR is flushed.
 An arriving instruction is written only while the warp's valid entries and
 held credits, at the start of the cycle, are fewer than two, because neither a
 held credit nor the credit of a pop in the same cycle has reached the fetch
-model.
+model. A credit on the port in that cycle was already taken off both counts
+in the cycle before, so the fetch model can spend it at once.
 
 A popped branch, JMP or EXIT counts as unresolved from the cycle after its pop
 until the reconvergence unit's ready flag for the warp is seen high, and the
@@ -95,9 +96,12 @@ warp's count and goes back through the same round-robin. The port therefore
 presents a credit in every cycle that owes one, and a warp whose hold condition
 stays false gets a held credit back within NUM_WARPS cycles, so both of its
 credits are back within 2 x NUM_WARPS cycles. A command for the warp (REDIRECT,
-STOP or START) clears the count, because it gives the fetch model two new
-credits. The count is cleared in the cycle the command is requested, one cycle
-before it is presented, and no held credit is returned in that cycle. The ready
+STOP or START) clears the count, because START and REDIRECT give the fetch
+model two new credits and STOP ends the stream. The count is cleared, and the
+entries flushed, in the cycle the reconvergence unit hands the command to the
+buffer, which is always one cycle before it is presented, and no held credit is
+returned in that cycle. A command still waiting inside the reconvergence unit
+clears nothing. The ready
 flag rises no earlier than the cycle the command is presented, when the count
 is already zero, so no held credit of the old stream is presented after the
 command and the credits of a warp never exceed two. A held credit
@@ -106,7 +110,8 @@ a command, such as a branch that is not taken.
 
 Only control flow already in the buffer is seen. A branch still in flight from
 the fetch model, or arriving in the cycle of a pop, does not hold that pop's
-credit, so the fetch model can spend it past the branch. Because the branch
+credit, unless a held credit takes the port in that cycle, so the fetch model
+can spend it past the branch. Because the branch
 and the instruction after it fill both entries, at most one fetch is flushed
 per taken branch or JMP. On a loop of 30 one-sub-warp instructions that caps
 the issue rate at 30/31 (0.968), against 30/32 with no held credits.

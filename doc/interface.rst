@@ -562,11 +562,13 @@ for that warp, replacing any it held. The fetch model presents the warp's
 instructions in stream order (*pc*, *pc* + 1, ...) with ``instr.pc`` set, one
 per credit, at most one instruction per cycle over all warps and with any
 delay. Each ``fetch_credit_valid`` gives it one more credit for
-``fetch_credit_warp``. STOP ends the stream until the next START.
+``fetch_credit_warp``, which it may spend in the same cycle. STOP ends the
+stream and leaves the fetch model no credit until the next START.
 
 The block presents at most one fetch command per cycle and never presents a
 credit and a command of the same warp in the same cycle. Instructions of a warp
-presented in the cycle of its command are dropped. The fetch model presents
+presented in the cycle of its command, or in the cycle before, are dropped
+without an error, whatever credits the fetch model held. The fetch model presents
 only new-stream instructions of the warp from the cycle after the command. A
 credit is returned each time an instruction leaves the buffer by issue, except
 while a control-flow instruction of the warp (an ALU instruction with the
