@@ -51,6 +51,12 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The register-bank macros stand in one row on the lower core edge with 1.5 um channels
+# between some of them, so a BUFx24 leaf buffer of their clock pins (1.62 um) can land
+# where no free row lies within the detailed placer's reach. The largest clock buffer
+# is therefore BUFx12.
+export CTS_BUF_LIST = BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R BUFx12_ASAP7_75t_R
+
 # hold is repaired for the last time after global route, so a small margin covers the
 # difference to the extracted parasitics of the routed design
 export HOLD_SLACK_MARGIN = 10
