@@ -761,13 +761,15 @@ package gzws_tb_pkg;
       int first;
       valid = 1'b0;
       valid_injected = 1'b0;
+      // drawn in every cycle, so that an injected instruction does not shift the random
+      // stream that the other models share
+      first = random.range(0, NUM_WARPS - 1);
       if (injected.size() > 0) begin
         payload = injected.pop_front();
         valid = 1'b1;
         valid_injected = 1'b1;
         return;
       end
-      first = random.range(0, NUM_WARPS - 1);
       for (int offset = 0; offset < NUM_WARPS; offset++) begin
         int warp;
         warp = (first + offset) % NUM_WARPS;
