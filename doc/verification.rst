@@ -228,6 +228,8 @@ or with ``FAIL:`` and the first error, and the run then ends as described in
    "``basic``, ``branchy``", "small built-in kernels (partial warps, a divergent loop, a barrier with a store read by another warp after it)"
    ``err_dead_warp``, an instruction for a warp never started is dropped and sets ``FETCH_DEAD_WARP``
    ``err_no_entry``, "with the LSU stalled and both buffer entries full, an instruction without a credit is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes"
+   ``err_held_credit``, "an instruction for a warp whose credit is held behind a branch, with one buffer entry free, is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes"
+   ``err_pop_credit``, "with both buffer entries full, an instruction presented one to six cycles before the credit of an issue is dropped and sets ``FETCH_NO_ENTRY``, in one run from reset for each cycle, and the kernel then completes"
    ``err_idle_record``, "a record for an idle warp is taken, dropped and sets ``RECORD_IDLE_WARP``"
    ``err_bad_header``, "size 0, size above ``NUM_WARPS``, thread count 0, thread count above ``WARP_WIDTH`` and a size differing from the workgroup in use"
    ``err_group_full``, a header for a workgroup whose warps are all running

@@ -4,6 +4,7 @@ module tb_gzws_top
   import gzws_pkg::CSR_ADDR_W;
   import gzws_pkg::NUM_EXEC_UNITS;
   import gzws_pkg::data_t;
+  import gzws_pkg::pc_t;
   import gzws_pkg::variant_e;
   import gzws_pkg::VARIANT_C;
   import gzws_pkg::UNIT_ALU;
@@ -72,7 +73,12 @@ module tb_gzws_top
   localparam logic [CSR_ADDR_W-1:0] CSR_IDLE_CYCLES = 12'h044;
   localparam logic [CSR_ADDR_W-1:0] CSR_UNMAPPED = 12'hFFC;
   localparam logic [31:0] ID_VALUE = 32'h475A_5753;
+  localparam int ALU = int'(UNIT_ALU);
   localparam int LSU = 3;
+  // opcode of no kernel, for instructions presented without a credit
+  localparam logic [7:0] MARKER_OPCODE = 8'hEE;
+  // start pc of the credit kernels
+  localparam int CREDIT_ENTRY = 'h1000;
   // byte address bits of one word per thread of a warp
   localparam int WARP_ADDRESS_BITS = $clog2(WARP_WIDTH) + 2;
 
@@ -178,6 +184,7 @@ module tb_gzws_top
   int duplicate_writes;
   bit duplicated[int];
   int duplicate_slot[NUM_EXEC_UNITS];
+  int marker_dispatches;
 
   // With an external LSU the parent loads its memory from the LSU model's array at each
   // memory_loaded, and copies the final image back into it while memory_wanted is set.
@@ -257,8 +264,10 @@ module tb_gzws_top
 
     // dispatch and writeback
     for (int unit = 0; unit < NUM_EXEC_UNITS; unit++) begin
-      if (dispatch_valid[unit] && dispatch_ready[unit])
+      if (dispatch_valid[unit] && dispatch_ready[unit]) begin
         scoreboard.on_dispatch(cycle, unit, dispatch_subwarp[unit]);
+        if (dispatch_subwarp[unit].opcode == MARKER_OPCODE) marker_dispatches++;
+      end
       unit_models[unit].observe(cycle, dispatch_valid[unit], dispatch_subwarp[unit],
                                 writeback_ready[unit]);
     end
@@ -970,6 +979,183 @@ module tb_gzws_top
     check_status(32'h0);
   endtask
 
+  // one warp, the load's consumer and the next instruction (a never-taken branch with
+  // with_branch) waiting in the buffer
+  function automatic void credit_lines(bit with_branch, int lsu_latency, ref string lines[$]);
+    string words;
+    words = "";
+    for (int thread = 0; thread < WARP_WIDTH; thread++)
+    words = {words, $sformatf(" %0d", 3 * thread + 5)};
+    lines = '{
+        ".entry start",
+        ".max_cycles 5000",
+        {".mem 0x100", words},
+        $sformatf(".knob lsu_latency_min %0d", lsu_latency),
+        $sformatf(".knob lsu_latency_max %0d", lsu_latency),
+        ".knob dispatch_stall 0",
+        ".knob writeback_stall 0"
+    };
+    repeat (CREDIT_ENTRY) lines.push_back("  nop");
+    lines.push_back("start: tid r0");
+    lines.push_back("  shli r5, r0, 2");
+    lines.push_back("  lw r8, r5, 0x100");
+    lines.push_back("  addi r9, r8, 1");
+    if (with_branch) lines.push_back("  beqi r0, 1000, next, next");
+    lines.push_back("next: addi r10, r0, 2");
+    lines.push_back("  add r11, r9, r10");
+    lines.push_back("  sw r11, r5, 0x4000");
+    lines.push_back("  exit");
+  endfunction
+
+  function automatic bit credit_for(int slot);
+    return fetch_credit_valid && int'(fetch_credit_warp) == slot;
+  endfunction
+
+  // copy of the warp's next instruction with the marker opcode, presented in the next cycle
+  task automatic present_without_credit(int slot, pc_t next_pc, string name,
+                                        output longint presented);
+    fetch_instr_t instr;
+    if (int'(fetch.pc[slot]) != int'(next_pc) || fetch.credits[slot] != 0 || credit_for(slot))
+      log.error($sformatf(
+                "%s: the fetch model is at pc %0h with %0d credits, expected pc %0h and none",
+                name,
+                fetch.pc[slot],
+                fetch.credits[slot],
+                next_pc
+                ));
+    instr.warp = warp_t'(slot);
+    instr.instr = fetch.lookup(next_pc);
+    instr.instr.opcode = MARKER_OPCODE;
+    fetch.inject(instr);
+    @(negedge clk);
+    presented = log.cycle;
+    if (!fetch_instr_valid || !fetch.valid_injected)
+      log.error($sformatf("%s: the extra instruction is not on the fetch port", name));
+    if (credit_for(slot))
+      log.error($sformatf("%s: a credit for warp %0d came with the extra instruction", name, slot));
+  endtask
+
+  task automatic expect_no_marker(string name);
+    if (marker_dispatches != 0)
+      log.error(
+          $sformatf(
+          "%s: %0d sub-warps with opcode %h dispatched", name, marker_dispatches, MARKER_OPCODE));
+  endtask
+
+  // credit held behind a branch
+  task automatic test_err_held_credit();
+    string lines[$];
+    int slot;
+    int guard;
+    longint presented;
+    credit_lines(1'b1, 300, lines);
+    if (!prepare_kernel("held_credit", lines)) return;
+    marker_dispatches = 0;
+    void'(start_kernel());
+    wait_started(1);
+    slot  = scoreboard.launch_slot[0];
+
+    // load's consumer issued
+    guard = 0;
+    while (!(dispatch_valid[ALU] && dispatch_ready[ALU] &&
+             int'(dispatch_subwarp[ALU].pc) == CREDIT_ENTRY + 3) && guard < 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 1000) begin
+      log.error("the load's consumer is never dispatched");
+      return;
+    end
+    present_without_credit(slot, pc_t'(CREDIT_ENTRY + 5), "held credit", presented);
+    log.note($sformatf("extra instruction in cycle %0d", presented));
+    expect_error_bit(ERR_FETCH_NO_ENTRY, "held credit");
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h0);
+    report_figures();
+    expect_no_marker("held credit");
+  endtask
+
+  // credit of the load consumer's issue
+  task automatic wait_pop_credit(int slot, output longint cycle);
+    int guard;
+    guard = 0;
+    while (guard < 1000) begin
+      if (int'(fetch.pc[slot]) == CREDIT_ENTRY + 5 && credit_for(slot)) break;
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 1000) log.error("the credit of the load consumer's issue never comes");
+    cycle = log.cycle;
+  endtask
+
+  // The cycle of the pop is not seen at the ports, so a first run finds the cycle of its
+  // credit, and each later run presents an instruction a given number of cycles before it.
+  // Every run starts from reset with the same random state.
+  task automatic test_err_pop_credit();
+    int leads[$] = '{0, 6, 5, 4, 3, 2, 1};
+    string unit_names[3] = '{"alu", "mul", "sfu"};
+    string lines[$];
+    longint unsigned random_state;
+    longint start;
+    longint credit;
+    longint credit_offset;
+    longint presented;
+    int slot;
+    credit_lines(1'b0, 60, lines);
+    foreach (unit_names[unit]) begin
+      lines.push_back({".knob ", unit_names[unit], "_latency_min 2"});
+      lines.push_back({".knob ", unit_names[unit], "_latency_max 2"});
+    end
+    lines.push_back(".knob fetch_latency_max 1");
+    if (!prepare_kernel("pop_credit", lines)) return;
+    foreach (leads[run]) begin
+      int lead;
+      string name;
+      lead = leads[run];
+      name = $sformatf("%0d cycles before the credit", lead);
+      apply_reset(3);
+      if (lead == 0) random_state = random.state;
+      else random.state = random_state;
+      marker_dispatches = 0;
+      void'(start_kernel());
+      start = log.cycle;
+      wait_started(1);
+      slot = scoreboard.launch_slot[0];
+
+      if (lead > 0) begin
+        longint target;
+        target = start + credit_offset - longint'(lead);
+        while (log.cycle < target - 1) @(negedge clk);
+        present_without_credit(slot, pc_t'(CREDIT_ENTRY + 5), name, presented);
+        if (presented != target)
+          log.error($sformatf("%s: presented in cycle %0d, not %0d", name, presented, target));
+      end
+      wait_pop_credit(slot, credit);
+      if (lead == 0) begin
+        credit_offset = credit - start;
+        log.note($sformatf("credit of the pop in cycle %0d of the run", credit_offset));
+      end else begin
+        log.note($sformatf("extra instruction in cycle %0d, credit in %0d", presented, credit));
+        if (credit - start != credit_offset)
+          log.error($sformatf(
+                    "%s: the credit comes in cycle %0d of the run, in the first run in %0d",
+                    name,
+                    credit - start,
+                    credit_offset
+                    ));
+        expect_error_bit(ERR_FETCH_NO_ENTRY, name);
+      end
+
+      wait_kernel();
+      if (!scoreboard.finished()) return;
+      check_memory();
+      check_status(32'h0);
+      expect_no_marker(name);
+    end
+  endtask
+
   task automatic test_err_idle_record();
     writeback_t record;
     int guard;
@@ -1299,6 +1485,8 @@ module tb_gzws_top
       "barrier_exited": run_named("barrier_exited");
       "err_dead_warp": test_err_dead_warp();
       "err_no_entry": test_err_no_entry();
+      "err_held_credit": test_err_held_credit();
+      "err_pop_credit": test_err_pop_credit();
       "err_idle_record": test_err_idle_record();
       "err_bad_header": test_err_bad_header();
       "err_group_full": test_err_group_full();
