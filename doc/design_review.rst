@@ -9,6 +9,8 @@ changes were reviewed the same way, each by one reviewer: the scheduler's
 two-level pick (DR26 to DR31) and the held fetch credits with lane-by-lane
 launch writes (DR32 to DR36). The load-store unit's plan was reviewed the
 same way (DR40 to DR44), and its protocol models added DR45 and DR46. The
+credit check of fetched instructions was reviewed by one reviewer against the
+interface specification and the microarchitecture (DR47 to DR52). The
 tables keep every fault they could show, with the fix taken and the test or
 run that covers it. Test names are kernels in
 ``dv/tests/cases`` (run by ``make test``), testbench tests in
@@ -494,3 +496,61 @@ assertions and cover points of the bound checkers ``dv/checkers/gzws_lsu_*``.
      - ``model_store_before_install``, ``model_store_in_install`` (release
        swept over 21 cycles); assertion that a no-install fill never leaves
        its way VALID
+   * - DR47
+     - The check accepts an instruction while the warp's valid entries and
+       held credits are fewer than two, so an instruction presented in the
+       cycle in which its credit is on ``fetch_credit_valid`` is taken. The
+       specification did not say whether a credit can be spent in that
+       cycle, so a fetch model written from it could be judged either way.
+     - minor
+     - The specification states that a presented credit can be spent in
+       the same cycle, and the microarchitecture why the counts allow it.
+     - ``fetch_credit_same_cycle``; ``err_pop_credit`` (one to six cycles
+       before the credit); assertions of ``gzws_ibuf_checker``
+   * - DR48
+     - The held count is cleared in the cycle the command is requested. A
+       command that waits for the command port would leave cycles in which an
+       instruction without a credit is taken before the flush.
+     - none
+     - No fault. The count is cleared and the entries flushed in the cycle
+       the reconvergence unit hands the command to the buffer, which is
+       always one cycle before it is presented, and a command that waits
+       inside the reconvergence unit clears nothing. The microarchitecture
+       now says so.
+     - ``fetch_before_command``; assertions ``a_flush_empties`` and
+       ``a_credits_bounded``
+   * - DR49
+     - The errors table gave ``FETCH_NO_ENTRY`` as an instruction with both
+       entries full, so a reference model written from it would take an
+       instruction sent without a credit while one entry is free behind a
+       held credit.
+     - minor
+     - The errors table and the ``ERROR`` register give it as an instruction
+       for a running warp without a credit, as the fetch interface does.
+     - ``err_held_credit``
+   * - DR50
+     - No error rule was given for an instruction of a warp presented in the
+       cycle of its command, and the block drops one in the cycle before as
+       well.
+     - minor
+     - The specification states that instructions presented in the cycle of
+       the command or in the cycle before are dropped without an error,
+       whatever credits the fetch model held.
+     - ``fetch_before_command``
+   * - DR51
+     - The microarchitecture said that STOP gives the fetch model two new
+       credits, while the specification gives them for START and REDIRECT
+       only.
+     - minor
+     - START and REDIRECT give two credits, and STOP leaves none until the
+       next START.
+     - ``relaunch``, ``relaunch_traffic``
+   * - DR52
+     - A branch that arrives in the cycle of a pop whose credit is deferred
+       behind a returned held credit does hold that credit, which the
+       microarchitecture said never happens.
+     - minor
+     - Performance only, no instruction is lost. The microarchitecture names
+       the exception.
+     - the issue-rate kernels (``perf_issue_full``, ``perf_issue_row``,
+       ``perf_issue_scattered``), whose rates include it
