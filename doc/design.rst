@@ -1085,8 +1085,8 @@ MSHR file
 ~~~~~~~~~
 
 The MSHR file (``gzws_lsu_mshr``) holds ``NUM_MSHRS`` entries in flops. An
-entry is FREE, WAITING (its read is outstanding and its way PENDING) or
-SERVING (the line is installed and targets remain).
+entry is FREE, WAITING (its read is queued or outstanding and its way
+PENDING) or SERVING (the line is installed and targets remain).
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1095,8 @@ SERVING (the line is installed and targets remain).
      - Content
    * - ``state_q``
      - ``mshr_state_e`` of every entry, reset to FREE
+   * - ``read_sent_q``
+     - the memory side has taken the entry's read
    * - ``line_q``, ``way_q``
      - line and way of the entry's read
    * - ``no_install_q``
@@ -1111,6 +1113,12 @@ the no-install bit clear. A merge writes the target at index ``count_q`` and
 increments the count, and T only merges when the count is below
 ``MSHR_TARGETS``. A no-install update sets the bit. ``fill_mshr_install_valid``
 moves the fill's entry to SERVING and ``fill_mshr_release_valid`` frees it.
+An allocation clears ``read_sent_q``, and the bit is set when a read with the
+entry's index is taken on the memory request port, which the MSHR file
+watches. An entry is allocated in the cycle T pushes its read, which can then
+wait in the request queue for many cycles, so ``mshr_fill_waiting`` is high
+only for an entry that is WAITING with its read taken. A response naming an
+entry whose read is still queued is therefore dropped as stray.
 A merge can arrive in the install cycle, because T still sees the way
 PENDING. It is counted like any other, and the fill serves it after the
 targets before it.
@@ -1151,7 +1159,8 @@ A read response accepted in cycle *c* is handled as follows.
      - handshake; the register takes the MSHR index, error bit and line data
    * - *c* + 1
      - CHECK
-     - the entry named by the response must be WAITING, else the response is
+     - the entry named by the response must be WAITING with its read taken
+       by the memory side (``mshr_fill_waiting``), else the response is
        dropped and ``fill_csr_protocol_error`` pulses; the entry's line and
        way are copied into the register; ``fill_tags_d_hold`` is high
    * - *c* + 2
@@ -1196,7 +1205,7 @@ depends on the phase of the current cycle.
    * - free
      - a read response is accepted
    * - CHECK
-     - the entry is WAITING
+     - ``mshr_fill_waiting``
    * - INSTALL
      - the registered count is at least 2
    * - SERVE, serving target *i*
@@ -1215,8 +1224,9 @@ Errors
 A read response with its error bit set installs nothing. The array is not
 written, the way is left INVALID, every target is served zero words, and
 ``fill_csr_read_error`` pulses in the install cycle with the line on
-``fill_csr_error_line``. A read response whose entry is not WAITING is
-dropped in the CHECK cycle and changes no state.
+``fill_csr_error_line``. A read response whose entry is not WAITING, or whose
+read the memory side has not taken, is dropped in the CHECK cycle and changes
+no state.
 
 Write acknowledges never use the fill register. One is accepted in any cycle
 in which ``mem_response_ready`` is high, and it reaches the request queue one

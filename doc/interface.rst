@@ -1119,9 +1119,9 @@ line joins it, so a sub-warp whose lanes fall in *k* lines makes *k* accesses,
 in the order of their leading lanes. A store access makes one write request
 with the words its lanes write. A load access that misses makes at most one
 read request: accesses of any sub-warp, of any warp, to a line whose read is
-outstanding wait for that read, up to ``MSHR_TARGETS`` accesses per read, and
-the unit reads no line twice while one read of it is outstanding. At most
-``NUM_MSHRS`` reads are outstanding.
+queued or outstanding wait for that read, up to ``MSHR_TARGETS`` accesses per
+read, and the unit reads no line twice while one read of it is queued or
+outstanding. At most ``NUM_MSHRS`` reads are queued or outstanding.
 
 Requests leave in the order in which the unit decided them, which is the memory
 order above. The memory side must keep these rules:
@@ -1131,6 +1131,12 @@ order above. The memory side must keep these rules:
   with the ``mshr`` of the read it answers,
 * it may hold ``mem_request_ready`` low for any time, but must never hold a
   response back until it accepts a later request.
+
+A request is queued from the cycle in which the unit decides it, and
+outstanding from the cycle in which the memory side takes it until the cycle
+in which the unit takes its response. A response may therefore be taken in
+the cycle of its request's handshake. A response naming a read that is only
+queued answers no outstanding read and is dropped (see `LSU errors`_).
 
 The unit may hold ``mem_response_ready`` low while it installs a line and
 serves the accesses waiting on it, and always raises it again without any

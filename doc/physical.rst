@@ -377,8 +377,10 @@ target arrays.
      - 339,944 cells, 16 macros, 55,403 µm²
      -
 
-The figures are of the current RTL (commit b3f6c6e), synthesized in 38
-minutes on a machine shared with simulation runs. The worst setup path runs
+The figures are of the RTL of commit b3f6c6e, synthesized in 38 minutes on a
+machine shared with simulation runs. The MSHR file has since gained one flop
+per entry, which marks a read taken by the memory side, and that RTL has not
+been synthesized. The worst setup path runs
 from the fill unit's MSHR index through the MSHR file's target count and the
 fill's serve decision, which selects the data request, to the address pins of a
 data-array macro.

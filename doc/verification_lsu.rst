@@ -70,8 +70,9 @@ run.
      - the word addresses that hold a value, for the end-of-test comparison
    * - ``reads_outstanding()``, ``idle()``
      - reads not yet answered, and whether any response is still owed
-   * - ``inject_stray_read()``
-     - presents a read response whose ``mshr`` names no outstanding read
+   * - ``inject_stray_read(mshr)``
+     - presents a read response whose ``mshr`` names no outstanding read, the
+       first such index from ``mshr`` on when it is given, else from a random one
    * - ``inject_stray_acknowledge()``
      - presents a write acknowledge once no write is outstanding
    * - ``take_read_error(line, cycle)``
@@ -238,6 +239,10 @@ Tests are listed in ``dv/tests/lsu_tests.list`` with a seed and a build. Build
    * - ``err_stray_read``
      - a read response for an identifier with no read outstanding, on an idle
        unit and with misses outstanding: ``ERROR.PROTOCOL`` and the error record
+   * - ``err_stray_read_queued``
+     - with ``mem_request_ready`` held low and four load misses queued, a read
+       response naming each MSHR in turn, those of the queued reads among them:
+       ``ERROR.PROTOCOL`` for every one, then the loads return the memory's data
    * - ``err_stray_acknowledge``
      - an acknowledge with no write outstanding: ``ERROR.PROTOCOL``, and a later
        write completes

@@ -30,6 +30,14 @@ module gzws_lsu_mshr
     input logic        tags_mshr_no_install_valid_t,
     input mshr_t       tags_mshr_no_install_index_t,
 
+    // read requests taken by the memory side
+    input logic         mem_request_valid,
+    input logic         mem_request_ready,
+    // only the kind and identifier of a request are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mem_request_t mem_request,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // entry read and retired by the fill
     input  mshr_t         fill_mshr_index,
     input  target_index_t fill_mshr_target_index,
@@ -70,11 +78,14 @@ module gzws_lsu_mshr
 
   // entry state
   mshr_state_e                      state_q         [NUM_MSHRS];
+  logic                             read_sent_q     [NUM_MSHRS];
   logic                             no_install_q    [NUM_MSHRS];
   target_count_t                    count_q         [NUM_MSHRS];
   line_t                            line_q          [NUM_MSHRS];
   way_t                             way_q           [NUM_MSHRS];
   target_t       [MSHR_TARGETS-1:0] targets_q       [NUM_MSHRS];
+
+  logic                             read_sent;
 
   // free pick
   logic                             free_valid_q;
@@ -125,11 +136,14 @@ module gzws_lsu_mshr
   assign mshr_tags_free_valid = free_valid_q;
   assign mshr_tags_free_index = free_index_q;
 
+  assign read_sent = mem_request_valid && mem_request_ready && !mem_request.write;
+
   // state, bits and target count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < NUM_MSHRS; entry++) begin
         state_q[entry]      <= MSHR_FREE;
+        read_sent_q[entry]  <= 1'b0;
         no_install_q[entry] <= 1'b0;
         count_q[entry]      <= '0;
       end
@@ -141,6 +155,12 @@ module gzws_lsu_mshr
           state_q[entry] <= MSHR_SERVING;
         end else if (fill_mshr_release_valid && fill_mshr_index == mshr_t'(entry)) begin
           state_q[entry] <= MSHR_FREE;
+        end
+
+        if (tags_mshr_alloc_valid_t && tags_mshr_alloc_t.index == mshr_t'(entry)) begin
+          read_sent_q[entry] <= 1'b0;
+        end else if (read_sent && mem_request.mshr == mshr_t'(entry)) begin
+          read_sent_q[entry] <= 1'b1;
         end
 
         if (tags_mshr_alloc_valid_t && tags_mshr_alloc_t.index == mshr_t'(entry)) begin
@@ -177,8 +197,10 @@ module gzws_lsu_mshr
     end
   end
 
-  // entry of the fill
-  assign mshr_fill_waiting = state_q[fill_mshr_index] == MSHR_WAITING;
+  // An entry is allocated before its read leaves the request queue, so a response is only
+  // expected once the memory side has taken the read.
+  assign mshr_fill_waiting = state_q[fill_mshr_index] == MSHR_WAITING &&
+      read_sent_q[fill_mshr_index];
   assign mshr_fill_line = line_q[fill_mshr_index];
   assign mshr_fill_way = way_q[fill_mshr_index];
   assign mshr_fill_no_install = no_install_q[fill_mshr_index];

@@ -38,6 +38,7 @@ module gzws_lsu_mshr_checker
     input mem_response_t mem_response,
     input logic fill_csr_protocol_error,
     input mshr_state_e mshr_state[NUM_MSHRS],
+    input logic mshr_read_sent[NUM_MSHRS],
     input line_t mshr_line[NUM_MSHRS],
     input way_t mshr_way[NUM_MSHRS],
     input logic mshr_no_install[NUM_MSHRS],
@@ -229,6 +230,10 @@ module gzws_lsu_mshr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_mshr_install_valid |-> mshr_state[fill_mshr_index] == MSHR_WAITING);
 
+  a_install_read_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_mshr_install_valid |-> mshr_read_sent[fill_mshr_index]);
+
   a_release_serving :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_mshr_release_valid |-> mshr_state[fill_mshr_index] == MSHR_SERVING);
@@ -287,6 +292,7 @@ bind gzws_lsu gzws_lsu_mshr_checker #(
     .mem_response                (mem_response),
     .fill_csr_protocol_error     (fill_csr_protocol_error),
     .mshr_state                  (u_mshr.state_q),
+    .mshr_read_sent              (u_mshr.read_sent_q),
     .mshr_line                   (u_mshr.line_q),
     .mshr_way                    (u_mshr.way_q),
     .mshr_no_install             (u_mshr.no_install_q),

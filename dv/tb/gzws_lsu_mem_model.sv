@@ -79,6 +79,7 @@ module gzws_lsu_mem_model
   bit request_waiting;
   mem_request_t request_held;
   bit inject_read;
+  int inject_read_mshr = -1;
   bit inject_acknowledge;
   int unsigned read_error_lines[$];
   longint read_error_cycles[$];
@@ -131,8 +132,9 @@ module gzws_lsu_mem_model
 
   // protocol faults on request: a read response for an identifier with no read outstanding,
   // and an acknowledge while no write is outstanding
-  function automatic void inject_stray_read();
+  function automatic void inject_stray_read(int mshr = -1);
     inject_read = 1'b1;
+    inject_read_mshr = mshr;
   endfunction
 
   function automatic void inject_stray_acknowledge();
@@ -257,6 +259,7 @@ module gzws_lsu_mem_model
     int due_indices[$];
     if (inject_read) begin
       int start = random_range(0, NUM_MSHRS - 1);
+      if (inject_read_mshr >= 0) start = inject_read_mshr;
       for (int step = 0; step < NUM_MSHRS; step++) begin
         int index = (start + step) % NUM_MSHRS;
         if (!read_outstanding[index]) begin

@@ -1132,6 +1132,46 @@ module tb_gzws_lsu
     finish_test();
   endtask
 
+  // Misses wait in the request queue while the memory side takes no request, so no read is
+  // outstanding, and a read response naming any MSHR is stray, also one allocated to a miss.
+  task automatic test_err_stray_read_queued();
+    int guard;
+    int unsigned injected;
+    logic [31:0] errors;
+    set_memory(20, 40, 0, 0);
+    for (int index = 0; index < 4; index++) begin
+      preload_line(line_in_set((40 + index) % L1_SETS, 1));
+      queue_one(OPCODE_LW, index, index,
+                address_of_line(line_in_set((40 + index) % L1_SETS, 1), index));
+    end
+    guard = 0;
+    while (!mem_request_valid && guard < 200) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!mem_request_valid) log.error("no line read presented");
+    wait_cycles(20);
+
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      injected = memory.injected_total;
+      memory.inject_stray_read(mshr);
+      guard = 0;
+      while (memory.injected_total == injected && guard < 100) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (memory.injected_total == injected) log.error("the stray read response is never taken");
+      wait_cycles(4);
+      csr_read(CSR_ERROR, errors);
+      if (!errors[ERROR_PROTOCOL])
+        log.error($sformatf("read response for MSHR %0d, whose read was never taken, raised no PROTOCOL error",
+                            mshr));
+      clear_errors();
+    end
+    if (memory.reads_total != 0) log.error("a line read was taken while mem_request_ready was low");
+    finish_test();
+  endtask
+
   task automatic test_err_stray_acknowledge();
     set_memory(20, 40, 0, 100);
     memory.inject_stray_acknowledge();
@@ -1419,6 +1459,7 @@ module tb_gzws_lsu
       "err_read": test_err_read();
       "err_write": test_err_write();
       "err_stray_read": test_err_stray_read();
+      "err_stray_read_queued": test_err_stray_read_queued();
       "err_stray_acknowledge": test_err_stray_acknowledge();
       "err_opcode": test_err_opcode();
       "reset_alone": test_reset_alone();
