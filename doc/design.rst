@@ -99,6 +99,12 @@ command and the credits of a warp never exceed two. A held credit
 therefore delays only the instructions after control flow that goes on without
 a command, such as a branch that is not taken.
 
+An arriving instruction is taken only while its warp has a credit, that is
+while the warp's valid entries and held credits at the start of the cycle are
+fewer than two. An entry that a pop frees in the same cycle, or a free entry
+whose credit is held, does not count, because the fetch model does not hold
+that credit yet. Otherwise the instruction is dropped with ``FETCH_NO_ENTRY``.
+
 Only control flow already in the buffer is seen. A branch still in flight from
 the fetch model, or arriving in the cycle of a pop, does not hold that pop's
 credit, so the fetch model can spend it past the branch. Because the branch

@@ -561,7 +561,8 @@ for that warp, replacing any it held. The fetch model presents the warp's
 instructions in stream order (*pc*, *pc* + 1, ...) with ``instr.pc`` set, one
 per credit, at most one instruction per cycle over all warps and with any
 delay. Each ``fetch_credit_valid`` gives it one more credit for
-``fetch_credit_warp``. STOP ends the stream until the next START.
+``fetch_credit_warp``, which an instruction can spend in the same cycle. STOP
+ends the stream until the next START and leaves the warp without credits.
 
 The block presents at most one fetch command per cycle and never presents a
 credit and a command of the same warp in the same cycle. Instructions of a warp
@@ -740,7 +741,7 @@ Errors and traps
    * - instruction for a warp not started since reset
      - dropped
      - error bit ``FETCH_DEAD_WARP``
-   * - instruction for a running warp with both entries full
+   * - instruction for a running warp without a fetch credit
      - dropped
      - error bit ``FETCH_NO_ENTRY``
    * - record for a warp none of whose records is still to be taken

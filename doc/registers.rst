@@ -199,7 +199,7 @@ stays set until software writes one to it. Writing zero leaves a bit unchanged.
      - Event
    * - 0
      - ``FETCH_NO_ENTRY``
-     - instruction for a running warp with both buffer entries full
+     - instruction for a running warp without a fetch credit
    * - 1
      - ``FETCH_DEAD_WARP``
      - instruction for a warp not started since reset

@@ -228,6 +228,7 @@ or with ``FAIL:`` and the first error, and the run then ends as described in
    "``basic``, ``branchy``", "small built-in kernels (partial warps, a divergent loop, a barrier with a store read by another warp after it)"
    ``err_dead_warp``, an instruction for a warp never started is dropped and sets ``FETCH_DEAD_WARP``
    ``err_no_entry``, "with the LSU stalled and both buffer entries full, an instruction without a credit is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes"
+   ``err_no_entry_held``, "with the ALU stalled, a uniform branch stays unresolved after its issue and the fetch credits popped around it are held, so the buffer has a free entry but fetch has no credit. An instruction sent anyway is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes."
    ``err_idle_record``, "a record for an idle warp is taken, dropped and sets ``RECORD_IDLE_WARP``"
    ``err_bad_header``, "size 0, size above ``NUM_WARPS``, thread count 0, thread count above ``WARP_WIDTH`` and a size differing from the workgroup in use"
    ``err_group_full``, a header for a workgroup whose warps are all running
@@ -418,6 +419,7 @@ figure. The last column names the tests meant to reach each point.
    ``c_launch_write_overdue``, ``gzws_write_slots_checker``, a launch register write goes ahead of slot writes after waiting ``LAUNCH_WAIT_LIMIT`` cycles (DR24), ``relaunch_traffic``
    ``c_credit_held``, ``gzws_ibuf_checker``, a warp holds a fetch credit behind unresolved control flow, "``perf_issue_row``, ``branchy``, ``relaunch_traffic``"
    ``c_credit_released``, ``gzws_ibuf_checker``, a held credit is returned after the warp resumes without a command, "``perf_issue_row``, ``branchy``, ``relaunch_traffic``, ``held_credit_return``"
+   ``c_drop_with_credit_held``, ``gzws_ibuf_checker``, an instruction without a fetch credit is dropped while its warp holds a credit behind control flow, ``err_no_entry_held``
    ``c_refill_on_last_return``, ``gzws_collector_checker``, a collector is taken and refilled in the cycle its last words return (DR23), ``operand``
    ``c_bound_read_beats_write``, ``gzws_operand_checker``, a read that has lost ``READ_WAIT_MAX`` cycles to writes on its bank is granted and the writes wait, ``operand``
    ``c_write_beats_read``, ``gzws_operand_checker``, a read below its wait bound loses its bank to a write in the same cycle, ``operand``

@@ -22,6 +22,10 @@ module gzws_ibuf_checker
     input logic                                                   sched_ibuf_pop_valid_s0,
     input warp_t                                                  sched_ibuf_pop_warp_s0,
     input errors_t                                                ibuf_csr_error,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input errors_t                                                instr_error,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [NUM_WARPS-1:0]                           warp_write,
     input logic         [NUM_WARPS-1:0]                           head_valid_q,
     input logic         [NUM_WARPS-1:0]                           next_valid_q,
     input logic         [NUM_WARPS-1:0]                           flow_in_buffer,
@@ -35,27 +39,33 @@ module gzws_ibuf_checker
 );
 
   // Credits held by fetch, as seen at the port: reset by each presented command, spent by
-  // each arriving instruction and refilled by each presented credit.
+  // each arriving instruction and refilled by each presented credit. A credit presented in
+  // a cycle can be spent in that cycle. An instruction without a credit spends nothing, so
+  // the count stays exact after a fetch model that broke the rule.
   int held_q[NUM_WARPS];
   int held_next[NUM_WARPS];
+  logic [NUM_WARPS-1:0] credit_now;
+  logic [NUM_WARPS-1:0] command_now;
+  logic [NUM_WARPS-1:0] fetch_has_credit;
+  logic [NUM_WARPS-1:0] held_behind_flow;
   logic [NUM_WARPS-1:0] over_committed;
 
   always_comb begin
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
-      held_next[warp] = held_q[warp];
-      if (fetch_ctrl_valid && fetch_ctrl.warp == warp_t'(warp)) begin
+      credit_now[warp] = fetch_credit_valid && fetch_credit_warp == warp_t'(warp);
+      command_now[warp] = fetch_ctrl_valid && fetch_ctrl.warp == warp_t'(warp);
+      fetch_has_credit[warp] = !command_now[warp] && held_q[warp] + int'(credit_now[warp]) > 0;
+      held_behind_flow[warp] = fetch_instr.warp == warp_t'(warp) && credit_held_q[warp] != '0;
+
+      held_next[warp] = held_q[warp] + int'(credit_now[warp]);
+      if (command_now[warp]) begin
         held_next[warp] = fetch_ctrl.cmd == FETCH_STOP ? 0 : IBUF_DEPTH;
-      end else begin
-        if (fetch_instr_valid && fetch_instr.warp == warp_t'(warp)) begin
-          held_next[warp] = held_next[warp] - 1;
-        end
-        if (fetch_credit_valid && fetch_credit_warp == warp_t'(warp)) begin
-          held_next[warp] = held_next[warp] + 1;
-        end
+      end else if (fetch_instr_valid && fetch_instr.warp == warp_t'(warp) &&
+                   fetch_has_credit[warp]) begin
+        held_next[warp] = held_next[warp] - 1;
       end
       over_committed[warp] = held_q[warp] + int'(credit_held_q[warp]) + int'(head_valid_q[warp]) +
-          int'(next_valid_q[warp]) +
-          int'(fetch_credit_valid && fetch_credit_warp == warp_t'(warp)) > IBUF_DEPTH;
+          int'(next_valid_q[warp]) + int'(credit_now[warp]) > IBUF_DEPTH;
     end
   end
 
@@ -142,6 +152,13 @@ module gzws_ibuf_checker
 
   a_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) over_committed == '0);
+
+  a_write_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (warp_write & ~fetch_has_credit) == '0);
+
+  c_drop_with_credit_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    instr_error[ERR_FETCH_NO_ENTRY] && held_behind_flow != '0);
 
   // commands
   a_command_registered :

@@ -870,6 +870,18 @@ module tb_gzws_top
             "  exit"
         };
       end
+      "held_branch": begin
+        lines = '{
+            ".threads 16",
+            ".init r1 tid",
+            "  addi r2, r1, 1",
+            "  beqi r1, 1000, next, next",
+            "next: addi r3, r2, 2",
+            "  shli r4, r1, 2",
+            "  sw r3, r4, 0x400",
+            "  exit"
+        };
+      end
       "illegal": begin
         lines = '{".threads 8", ".init r1 tid", "  addi r2, r1, 1", "  raw unit=4 op=9", "  exit"};
       end
@@ -964,6 +976,43 @@ module tb_gzws_top
     wait_cycles(2);
     expect_error_bit(ERR_FETCH_NO_ENTRY, "no entry");
     unit_models[LSU].hold = 1'b0;
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h0);
+  endtask
+
+  // The ALU is held, so the branch stays unresolved after its issue and the credits of the
+  // entries popped around it are held. The buffer then has a free entry but fetch has no
+  // credit, and an instruction sent anyway must be dropped.
+  task automatic test_err_no_entry_held();
+    string lines[$];
+    fetch_instr_t instr;
+    int slot;
+    int guard;
+    kernel_lines("held_branch", lines);
+    if (!prepare_kernel("held_branch", lines)) return;
+    unit_models[0].hold = 1'b1;
+    void'(start_kernel());
+    wait_started(1);
+    slot  = scoreboard.launch_slot[0];
+    guard = 0;
+    while (!(fetch.pc[slot] >= 2 && fetch.credits[slot] == 0) && guard < 500) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 500) begin
+      log.error("fetch never runs out of credits behind the branch");
+      return;
+    end
+    wait_cycles(20);
+    if (fetch.credits[slot] != 0) log.error("a credit came back while the branch was unresolved");
+    instr.warp  = warp_t'(slot);
+    instr.instr = fetch.lookup(fetch.pc[slot]);
+    fetch.inject(instr);
+    wait_cycles(2);
+    expect_error_bit(ERR_FETCH_NO_ENTRY, "no credit behind a branch");
+    unit_models[0].hold = 1'b0;
     wait_kernel();
     if (!scoreboard.finished()) return;
     check_memory();
@@ -1299,6 +1348,7 @@ module tb_gzws_top
       "barrier_exited": run_named("barrier_exited");
       "err_dead_warp": test_err_dead_warp();
       "err_no_entry": test_err_no_entry();
+      "err_no_entry_held": test_err_no_entry_held();
       "err_idle_record": test_err_idle_record();
       "err_bad_header": test_err_bad_header();
       "err_group_full": test_err_group_full();
