@@ -400,6 +400,11 @@ package gzws_ref_model;
       end
     endfunction
 
+    // the branch flag of a MUL, SFU or LSU instruction is ignored
+    static function bit is_branch(instr_t instr);
+      return instr.unit == UNIT_ALU && instr.branch;
+    endfunction
+
     function mask_t active_mask(gzws_ref_warp#(CONFIG) warp);
       return warp.stack[$].mask & ~warp.exited;
     endfunction
@@ -547,7 +552,7 @@ package gzws_ref_model;
       warp.exec.push_back(occurrence);
 
       // writeback
-      if (instr.dst_valid && !instr.branch) begin
+      if (instr.dst_valid && !is_branch(instr)) begin
         for (int thread = 0; thread < WARP_WIDTH; thread++) begin
           if (mask[thread]) begin
             warp.regs[instr.dst_reg][thread]  = results[thread];
@@ -556,7 +561,7 @@ package gzws_ref_model;
         end
       end
 
-      if (instr.unit == UNIT_ALU && instr.branch) branch(warp, instr, mask, taken);
+      if (is_branch(instr)) branch(warp, instr, mask, taken);
       else advance(warp, instr.pc + 1, 1'b0);
     endfunction
 

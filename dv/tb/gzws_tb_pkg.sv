@@ -1308,6 +1308,7 @@ package gzws_tb_pkg;
       int shape_instance;
       int shape_index;
       int last;
+      bit expected_branch;
 
       dispatched++;
       if (first_dispatch < 0) first_dispatch = cycle;
@@ -1389,8 +1390,9 @@ package gzws_tb_pkg;
                   occurrence.instr.opcode,
                   occurrence.instr.imm
                   ));
-      if (subwarp.tag.dst_valid != (occurrence.instr.dst_valid && !occurrence.instr.branch) ||
-          subwarp.tag.branch != occurrence.instr.branch ||
+      expected_branch = model.is_branch(occurrence.instr);
+      if (subwarp.tag.dst_valid != (occurrence.instr.dst_valid && !expected_branch) ||
+          subwarp.tag.branch != expected_branch ||
           (subwarp.tag.dst_valid && subwarp.tag.dst_reg != occurrence.instr.dst_reg))
         log.error($sformatf(
                   "launch %0d pc %0d: tag %p does not match the instruction",
