@@ -285,6 +285,7 @@ Kernels
    ``credit_exhaust``, ALU credits exhausted with dispatch stalled (DR1)
    ``sfu_starvation``, "a full warp among fifteen one-row warps on an SFU that takes a sub-warp every three cycles and answers after 120, so about 40 sub-warps would be in flight against 32 credits. ``warp_wait_limit`` (1000 cycles) fails the run if the full warp is never served (DR18)."
    ``single_thread``, "sub-warps with one active thread, from one-thread launches and from full warps narrowed to thread 37, on every unit"
+   ``branch_flag_units``, "MULLO, POPC, SW and LW with the branch flag set, each result read at once, also on both paths of a divergent branch. Every result must be written, every tag must carry a clear branch bit, and the stream must go on at pc + 1 without a redirect."
    ``read_meets_write``, three-source reads with no dependence on the banks that other warps write back into on three units in every cycle they can
    ``same_cycle_writes``, "threads 0, 1 and 16 write ``r8`` in two sub-warps 32 times, from the ALU at latency 1 to 3 and from the MUL at 20 to 40, among full warps that keep the writeback ports busy, each write followed by readers of ``r8``. 24 launches share the 16 slots (DR20)."
    ``raw_held_lane``, "read-after-write chains on a packed sub-warp whose lanes sit in four banks, while other warps load the same banks, so a read can reach its wait bound and hold back one lane's write. Every lane of the dependent instruction must read the new value."
