@@ -77,8 +77,9 @@ command and nothing fetched past the BAR is flushed.
 An arriving instruction is written only while the warp's valid entries and
 held credits, at the start of the cycle, are fewer than two, because neither a
 held credit nor the credit of a pop in the same cycle has reached the fetch
-model. A credit on the port in that cycle was already taken off both counts
-in the cycle before, so the fetch model can spend it at once.
+model. Otherwise the instruction is dropped with ``FETCH_NO_ENTRY``. A credit
+on the port in that cycle was already taken off both counts in the cycle
+before, so the fetch model can spend it at once.
 
 A popped branch, JMP or EXIT counts as unresolved from the cycle after its pop
 until the reconvergence unit's ready flag for the warp is seen high, and the
@@ -101,18 +102,11 @@ model two new credits and STOP ends the stream. The count is cleared, and the
 entries flushed, in the cycle the reconvergence unit hands the command to the
 buffer, which is always one cycle before it is presented, and no held credit is
 returned in that cycle. A command still waiting inside the reconvergence unit
-clears nothing. The ready
-flag rises no earlier than the cycle the command is presented, when the count
-is already zero, so no held credit of the old stream is presented after the
-command and the credits of a warp never exceed two. A held credit
-therefore delays only the instructions after control flow that goes on without
+clears nothing. The ready flag rises no earlier than the cycle the command is
+presented, when the count is already zero, so no held credit of the old stream
+is presented after the command and the credits of a warp never exceed two. A
+held credit therefore delays only the instructions after control flow that goes on without
 a command, such as a branch that is not taken.
-
-An arriving instruction is taken only while its warp has a credit, that is
-while the warp's valid entries and held credits at the start of the cycle are
-fewer than two. An entry that a pop frees in the same cycle, or a free entry
-whose credit is held, does not count, because the fetch model does not hold
-that credit yet. Otherwise the instruction is dropped with ``FETCH_NO_ENTRY``.
 
 Only control flow already in the buffer is seen. A branch still in flight from
 the fetch model, or arriving in the cycle of a pop, does not hold that pop's
