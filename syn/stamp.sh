@@ -6,8 +6,12 @@ set -euo pipefail
 
 build=$1
 size=$2
-# the flow's own inputs, so that a change to the gate-level testbench keeps a layout usable
-inputs=(rtl syn/config.mk syn/constraint.sdc syn/gzws_ram_1rw.sv)
+# the flow's own inputs, so that a change to the gate-level testbench or to the other
+# block keeps a layout usable
+file_list=rtl/$([ "$build" = lsu ] && echo gzws_lsu.f || echo gzws.f)
+mapfile -t sources < <(grep -v '^+' "$file_list")
+inputs=("$file_list" "${sources[@]}" rtl/*.svh rtl/gzws_params.mk syn/config.mk syn/constraint.sdc
+  syn/gzws_ram_1rw.sv)
 
 commit=$(git rev-parse HEAD)
 modified=$(git status --porcelain -- "${inputs[@]}" | cut -c4- | paste -sd ' ' -)
