@@ -42,8 +42,19 @@ Flow targets
    * - ``make gate``
      - the final netlist of the last ``make pnr``, or the synthesized netlist
        of the layout build
-     - ``build/gate``
+     - ``build/gate``, and ``build/syn-gate`` for the synthesis of
+       ``GATE_STAGE=synth``
      - ``syn/gate.sh``
+
+Every run of ``make synth``, ``make pnr`` and ``make cells`` removes the work
+area of its design first and writes a stamp into it (``syn/stamp.sh``). The
+stamp gives the commit, the uncommitted input files, a digest of the files of
+the block's file list, the headers, ``rtl/gzws_params.mk``, the flow
+configuration, the constraints and the RAM wrapper, and the top parameters.
+It ends in ``flow complete`` only when every flow step passed and no input
+changed during the run, and only then are the reports read, so a target fails
+when a flow step fails. ``make gate`` takes a netlist only when its stamp ends
+in ``flow complete`` and matches the current tree.
 
 ``syn/check_reports.sh`` fails on a missing report or report line and on
 negative setup slack at either corner. After layout it also fails on negative
@@ -151,11 +162,11 @@ Synthesis
      - Worst setup slack, slow corner, before placement
      - RTL
    * - R
-     - 398,767
-     - 142,806 µm²
+     - 397,440
+     - 142,771 µm²
      - 260
-     - +914.6 ps
-     - current (commit ff3d404)
+     - +823.1 ps
+     - current (commit 5ca344d)
    * - C
      - 605,205
      - 166,664 µm²
@@ -163,12 +174,12 @@ Synthesis
      - +820.7 ps
      - current (commit 4b32855)
 
-The build R run took 20 minutes and the build C run 52 minutes, each on a
-machine shared with simulation runs. Both have setup slack of +1508.0 ps at
-the fast corner before placement, and build R has hold slack of +7.2 ps (slow
-corner) and +2.3 ps (fast corner). In the build R run the worst setup path
-ran from a collector's pending-read register through the bank arbitration to
-the address pins of a register-bank macro.
+The build R run took 19 minutes and the build C run 52 minutes, each on a
+machine shared with other runs. Build R has setup slack of +1483.2 ps at the
+fast corner before placement and hold slack of +7.2 ps (slow corner) and
++2.3 ps (fast corner). In the build R run the worst setup path runs from a
+collector's bank-request register through the bank arbitration to the pins of
+a register-bank macro.
 
 Whole-top layout
 ----------------
@@ -250,10 +261,10 @@ Gate-level check
 ~~~~~~~~~~~~~~~~
 
 ``make gate`` checks the final netlist of the last ``make pnr``, with its
-clock tree, repair buffers and tie cells, and fails when there is none. With
-``GATE_STAGE=synth`` it checks the synthesized netlist of the layout build
-instead, which it synthesizes again whenever the RTL, the file list, the build
-parameters or the RAM wrapper change. It runs a top-level kernel on the
+clock tree, repair buffers and tie cells, and fails when there is none or when
+its stamp does not match the current tree. With ``GATE_STAGE=synth`` it checks
+the synthesized netlist of the layout build instead, which it synthesizes again
+in ``build/syn-gate`` whenever the stamp there does not match. It runs a top-level kernel on the
 netlist in Verilator (``random_sixteen``, seed 1, set by ``GATE_KERNEL`` and
 ``GATE_SEED``), then starts the netlist from X in Icarus and checks that every
 valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr`` is known
