@@ -991,6 +991,43 @@ module tb_gzws_top
     check_status(32'h0);
   endtask
 
+  // The ALU is held, so the branch stays unresolved after its issue and the credits of the
+  // entries popped around it are held. The buffer then has a free entry but fetch has no
+  // credit, and an instruction sent anyway must be dropped.
+  task automatic test_err_no_entry_held();
+    string lines[$];
+    fetch_instr_t instr;
+    int slot;
+    int guard;
+    kernel_lines("held_branch", lines);
+    if (!prepare_kernel("held_branch", lines)) return;
+    unit_models[0].hold = 1'b1;
+    void'(start_kernel());
+    wait_started(1);
+    slot  = scoreboard.launch_slot[0];
+    guard = 0;
+    while (!(fetch.pc[slot] >= 2 && fetch.credits[slot] == 0) && guard < 500) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 500) begin
+      log.error("fetch never runs out of credits behind the branch");
+      return;
+    end
+    wait_cycles(20);
+    if (fetch.credits[slot] != 0) log.error("a credit came back while the branch was unresolved");
+    instr.warp  = warp_t'(slot);
+    instr.instr = fetch.lookup(fetch.pc[slot]);
+    fetch.inject(instr);
+    wait_cycles(2);
+    expect_error_bit(ERR_FETCH_NO_ENTRY, "no credit behind a branch");
+    unit_models[0].hold = 1'b0;
+    wait_kernel();
+    if (!scoreboard.finished()) return;
+    check_memory();
+    check_status(32'h0);
+  endtask
+
   // one warp, the load's consumer and the next instruction (a never-taken branch with
   // with_branch) waiting in the buffer
   function automatic void credit_lines(bit with_branch, int lsu_latency, ref string lines[$]);
@@ -1081,37 +1118,6 @@ module tb_gzws_top
     present_without_credit(slot, pc_t'(CREDIT_ENTRY + 5), "held credit", presented);
     log.note($sformatf("extra instruction in cycle %0d", presented));
     expect_error_bit(ERR_FETCH_NO_ENTRY, "held credit");
-  // The ALU is held, so the branch stays unresolved after its issue and the credits of the
-  // entries popped around it are held. The buffer then has a free entry but fetch has no
-  // credit, and an instruction sent anyway must be dropped.
-  task automatic test_err_no_entry_held();
-    string lines[$];
-    fetch_instr_t instr;
-    int slot;
-    int guard;
-    kernel_lines("held_branch", lines);
-    if (!prepare_kernel("held_branch", lines)) return;
-    unit_models[0].hold = 1'b1;
-    void'(start_kernel());
-    wait_started(1);
-    slot  = scoreboard.launch_slot[0];
-    guard = 0;
-    while (!(fetch.pc[slot] >= 2 && fetch.credits[slot] == 0) && guard < 500) begin
-      @(negedge clk);
-      guard++;
-    end
-    if (guard >= 500) begin
-      log.error("fetch never runs out of credits behind the branch");
-      return;
-    end
-    wait_cycles(20);
-    if (fetch.credits[slot] != 0) log.error("a credit came back while the branch was unresolved");
-    instr.warp  = warp_t'(slot);
-    instr.instr = fetch.lookup(fetch.pc[slot]);
-    fetch.inject(instr);
-    wait_cycles(2);
-    expect_error_bit(ERR_FETCH_NO_ENTRY, "no credit behind a branch");
-    unit_models[0].hold = 1'b0;
     wait_kernel();
     if (!scoreboard.finished()) return;
     check_memory();
