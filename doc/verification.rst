@@ -50,7 +50,7 @@ rising edge.
 
    Component, Behavior
    kernel loader, "reads the kernel format below and fills the model's program, launches and memory"
-   fetch model, "one stream per warp, driven by START, REDIRECT and STOP, one instruction per credit with random latency, at most one instruction per cycle. Past the end of the program it presents an illegal CTRL opcode."
+   fetch model, "one stream per warp, driven by START, REDIRECT and STOP, one instruction per credit with random latency, at most one instruction per cycle. Past the end of the program it presents an illegal CTRL opcode. With ``fetch_same_cycle`` a credit can also be spent in the cycle in which the block returns it."
    launch driver, header then register beats (one per register and row) with valid held until ready and random gaps. The first header of a workgroup index waits until the previous use of that index has completed.
    unit models, "ALU, MUL, SFU and LSU with random latency, random ``dispatch_ready`` and random withholding of ready records. The LSU model has its own memory and performs each access when it takes the sub-warp. With ``duplicate_last_record`` a unit presents a copy of a warp's last record in the cycle after the block takes the original, the launch driver presents no new header until the copy is taken, and a START for the copy's warp before then fails the test."
    APB driver, "setup and access phases, waits for ``apb_pready``"
@@ -166,6 +166,7 @@ has a bit set only for each source the form names.
 
    Knob, Default, Meaning
    "``fetch_latency_min``, ``fetch_latency_max``", "1, 4", "cycles from a credit, START or REDIRECT to the instruction"
+   ``fetch_same_cycle``, 0, "1 lets the fetch model present a warp's next instruction in the cycle in which ``fetch_credit_valid`` returns a credit of that warp, when no other instruction is presented in that cycle. The credit is read one time unit after the other inputs change. The credit must still be on the port at the falling edge, and a kernel run fails when no credit was spent in this way."
    "``alu_latency_min``, ``alu_latency_max`` (also ``mul_``, ``sfu_``, ``lsu_``)", "1, 6", cycles from taking a sub-warp to presenting its record
    ``dispatch_stall``, 20, percent of cycles in which each unit holds ``dispatch_ready`` low
    ``writeback_stall``, 20, percent of cycles in which a unit withholds a ready record
@@ -230,6 +231,8 @@ or with ``FAIL:`` and the first error, and the run then ends as described in
    ``err_no_entry``, "with the LSU stalled and both buffer entries full, an instruction without a credit is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes"
    ``err_held_credit``, "an instruction for a warp whose credit is held behind a branch, with one buffer entry free, is dropped and sets ``FETCH_NO_ENTRY``, and the kernel then completes"
    ``err_pop_credit``, "with both buffer entries full, an instruction presented one to six cycles before the credit of an issue is dropped and sets ``FETCH_NO_ENTRY``, in one run from reset for each cycle, and the kernel then completes"
+   ``fetch_credit_same_cycle``, "with ``fetch_same_cycle`` set, the credit of an issue with both buffer entries full, and the two credits held behind a never-taken branch once it resolves, are each spent in the cycle in which they are presented. The instructions must be taken with no error bit set and the kernel must complete. ``branchy`` then runs with the same knob."
+   ``fetch_before_command``, "a first run finds the cycles of a warp's START and of the REDIRECT of its jump, and each later run from reset presents an instruction without a credit two cycles, one cycle or no cycle before one of them. Two cycles before, it is dropped and sets ``FETCH_DEAD_WARP`` (START) or ``FETCH_NO_ENTRY`` (REDIRECT). Otherwise it is dropped with no error bit. The kernel then completes in every run."
    ``err_idle_record``, "a record for an idle warp is taken, dropped and sets ``RECORD_IDLE_WARP``"
    ``err_bad_header``, "size 0, size above ``NUM_WARPS``, thread count 0, thread count above ``WARP_WIDTH`` and a size differing from the workgroup in use"
    ``err_group_full``, a header for a workgroup whose warps are all running
@@ -294,6 +297,7 @@ Kernels
    ``duplicate_last_record``, "the last record of each of 24 warps is presented twice, with relaunches into the freed slots. ``RECORD_IDLE_WARP`` is expected and every result must hold (DR22)."
    ``relaunch_traffic``, "28 launches of twelve initial registers each into 16 slots while the running warps write back from the ALU, MUL and SFU in every cycle they can. A register beat may wait at most 64 cycles (DR24)."
    "``random_dense``, ``random_mixed``, ``random_slow_units``, ``random_reset``", "random code on fixed seeds, dense bank traffic, slow units, reset"
+   ``random_same_cycle``, "``random_mixed`` on its own seed with ``fetch_same_cycle`` set, so that credits throughout the kernel are spent in the cycle they are returned"
    ``random_sixteen``, "random code over every unit with nested divergence and loops on registers ``r0`` to ``r15``, in eight launches of 1, 16, 7, 20, 32 and then ``WARP_WIDTH`` threads, so it runs at every size of the sweep"
    "``perf_issue_full``, ``perf_issue_row``, ``perf_slot_use``", the three performance figures of the specification
    "``perf_issue_scattered``, ``perf_issue_scattered_check``", "the issue rate with quarter-full warps, one thread per lane column in a hashed row, on two sets of seeds"

@@ -710,6 +710,7 @@ package gzws_tb_pkg;
     gzws_tb_random random;
     int latency_min;
     int latency_max;
+    bit same_cycle;
     bit started[NUM_WARPS];
     bit stopped[NUM_WARPS];
     pc_t pc[NUM_WARPS];
@@ -718,14 +719,17 @@ package gzws_tb_pkg;
     fetch_instr_t injected[$];
     bit valid;
     bit valid_injected;
+    bit valid_same_cycle;
     fetch_instr_t payload;
     int presented;
+    pc_t same_cycle_pcs[$];
 
     function new(gzws_tb_random source, gzws_tb_log test_log);
       random = source;
       log = test_log;
       latency_min = 1;
       latency_max = 4;
+      same_cycle = 1'b0;
       reset();
     endfunction
 
@@ -738,8 +742,10 @@ package gzws_tb_pkg;
         earliest[warp].delete();
       end
       injected.delete();
+      same_cycle_pcs.delete();
       valid = 1'b0;
       valid_injected = 1'b0;
+      valid_same_cycle = 1'b0;
       payload = '0;
     endfunction
 
@@ -761,6 +767,7 @@ package gzws_tb_pkg;
       int first;
       valid = 1'b0;
       valid_injected = 1'b0;
+      valid_same_cycle = 1'b0;
       // drawn in every cycle, so that an injected instruction does not shift the random
       // stream that the other models share
       first = random.range(0, NUM_WARPS - 1);
@@ -783,10 +790,23 @@ package gzws_tb_pkg;
       end
     endfunction
 
+    // With same_cycle set, a cycle in which drive presented nothing carries the next
+    // instruction of the warp whose credit the block presents in that cycle.
+    function void drive_credit(logic credit_valid, warp_t credit_warp);
+      int warp;
+      if (!same_cycle || valid || !credit_valid) return;
+      warp = int'(credit_warp);
+      if (!started[warp] || stopped[warp]) return;
+      valid = 1'b1;
+      valid_same_cycle = 1'b1;
+      payload.warp = credit_warp;
+      payload.instr = lookup(pc[warp]);
+    endfunction
+
     function void observe(longint cycle, logic ctrl_valid, fetch_ctrl_t ctrl, logic credit_valid,
                           warp_t credit_warp);
       int warp;
-      if (valid && !valid_injected) begin
+      if (valid && !valid_injected && !valid_same_cycle) begin
         warp = int'(payload.warp);
         credits[warp]--;
         pc[warp]++;
@@ -803,6 +823,21 @@ package gzws_tb_pkg;
         if (credits[warp] > IBUF_DEPTH)
           log.error($sformatf("warp %0d holds %0d fetch credits", warp, credits[warp]));
       end
+
+      // the credit spent is the one just pushed, so the older credits keep their latency
+      if (valid_same_cycle) begin
+        warp = int'(payload.warp);
+        if (!credit_valid || credit_warp != payload.warp)
+          log.error($sformatf("warp %0d spent a credit that the port no longer presents", warp));
+        else begin
+          credits[warp]--;
+          pc[warp]++;
+          void'(earliest[warp].pop_back());
+          presented++;
+          same_cycle_pcs.push_back(payload.instr.pc);
+        end
+      end
+
       if (ctrl_valid) begin
         warp = int'(ctrl.warp);
         case (ctrl.cmd)

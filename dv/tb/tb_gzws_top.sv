@@ -9,6 +9,7 @@ module tb_gzws_top
   import gzws_pkg::VARIANT_C;
   import gzws_pkg::UNIT_ALU;
   import gzws_pkg::FETCH_START;
+  import gzws_pkg::FETCH_REDIRECT;
   import gzws_pkg::TRAP_STACK_OVERFLOW;
   import gzws_pkg::ERR_FETCH_NO_ENTRY;
   import gzws_pkg::ERR_FETCH_DEAD_WARP;
@@ -223,6 +224,15 @@ module tb_gzws_top
       launcher.drive(log.cycle);
       launch_valid = launcher.valid;
       launch_beat  = launcher.valid ? launcher.current.beat : '0;
+
+      // The credit is read one time unit after the other inputs change, so that a credit
+      // that depends on them in the same cycle has settled.
+      if (fetch.same_cycle) begin
+        #1;
+        fetch.drive_credit(fetch_credit_valid, fetch_credit_warp);
+        fetch_instr_valid = fetch.valid;
+        fetch_instr = fetch.payload;
+      end
     end else if (!rst_n) begin
       fetch_instr_valid = 1'b0;
       dispatch_ready = '0;
@@ -421,6 +431,7 @@ module tb_gzws_top
   function automatic void configure_models();
     fetch.latency_min = kernel.knobs.get_int("fetch_latency_min", 1);
     fetch.latency_max = kernel.knobs.get_int("fetch_latency_max", 4);
+    fetch.same_cycle  = kernel.knobs.get_int("fetch_same_cycle", 0) != 0;
     foreach (unit_models[unit]) begin
       string prefix;
       prefix = unit == 0 ? "alu" : unit == 1 ? "mul" : unit == 2 ? "sfu" : "lsu";
@@ -721,6 +732,13 @@ module tb_gzws_top
                     scoreboard.dispatched_after_stop,
                     after_stop_minimum
                     ));
+    if (fetch.same_cycle) begin
+      log.note(
+          $sformatf(
+          "%0d instructions presented in the cycle of their credit", fetch.same_cycle_pcs.size()));
+      if (fetch.same_cycle_pcs.size() == 0)
+        log.end_error("no instruction was presented in the cycle of its credit");
+    end
     if (duplicate_last) begin
       log.note($sformatf(
                "%0d last records repeated, %0d of them with a register write",
@@ -980,8 +998,9 @@ module tb_gzws_top
   endtask
 
   // one warp, the load's consumer and the next instruction (a never-taken branch with
-  // with_branch) waiting in the buffer
-  function automatic void credit_lines(bit with_branch, int lsu_latency, ref string lines[$]);
+  // with_branch, a jump over one instruction with with_jump) waiting in the buffer
+  function automatic void credit_lines(bit with_branch, int lsu_latency, ref string lines[$],
+                                       input bit with_jump = 1'b0);
     string words;
     words = "";
     for (int thread = 0; thread < WARP_WIDTH; thread++)
@@ -1001,6 +1020,10 @@ module tb_gzws_top
     lines.push_back("  lw r8, r5, 0x100");
     lines.push_back("  addi r9, r8, 1");
     if (with_branch) lines.push_back("  beqi r0, 1000, next, next");
+    if (with_jump) begin
+      lines.push_back("  jmp next");
+      lines.push_back("  addi r9, r9, 7");
+    end
     lines.push_back("next: addi r10, r0, 2");
     lines.push_back("  add r11, r9, r10");
     lines.push_back("  sw r11, r5, 0x4000");
@@ -1011,10 +1034,9 @@ module tb_gzws_top
     return fetch_credit_valid && int'(fetch_credit_warp) == slot;
   endfunction
 
-  // copy of the warp's next instruction with the marker opcode, presented in the next cycle
+  // marker copy of a running warp's next instruction, which must have no credit
   task automatic present_without_credit(int slot, pc_t next_pc, string name,
                                         output longint presented);
-    fetch_instr_t instr;
     if (int'(fetch.pc[slot]) != int'(next_pc) || fetch.credits[slot] != 0 || credit_for(slot))
       log.error($sformatf(
                 "%s: the fetch model is at pc %0h with %0d credits, expected pc %0h and none",
@@ -1023,6 +1045,12 @@ module tb_gzws_top
                 fetch.credits[slot],
                 next_pc
                 ));
+    present_marker(slot, next_pc, name, presented);
+  endtask
+
+  // copy of the instruction at next_pc with the marker opcode, presented in the next cycle
+  task automatic present_marker(int slot, pc_t next_pc, string name, output longint presented);
+    fetch_instr_t instr;
     instr.warp = warp_t'(slot);
     instr.instr = fetch.lookup(next_pc);
     instr.instr.opcode = MARKER_OPCODE;
@@ -1152,6 +1180,159 @@ module tb_gzws_top
       if (!scoreboard.finished()) return;
       check_memory();
       check_status(32'h0);
+      expect_no_marker(name);
+    end
+  endtask
+
+  function automatic bit spent_at(pc_t spent[$], int address);
+    foreach (spent[index]) if (int'(spent[index]) == address) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The credit of the load consumer's issue, and the two credits held behind a never-taken
+  // branch, are each spent in the cycle they come, because the warp holds no other credit
+  // then. A kernel of several warps follows with the same fetch timing.
+  task automatic test_fetch_credit_same_cycle();
+    string parts[2] = '{"pop credit", "held credit"};
+    string lines[$];
+    foreach (parts[part]) begin
+      apply_reset(3);
+      credit_lines(part == 1, 60, lines);
+      lines.push_back(".knob fetch_same_cycle 1");
+      if (!prepare_kernel(part == 1 ? "held_credit" : "pop_credit", lines)) return;
+      void'(start_kernel());
+      wait_kernel();
+      log.note($sformatf(
+               "%s: %0d instructions presented in the cycle of their credit",
+               parts[part],
+               fetch.same_cycle_pcs.size()
+               ));
+      for (int address = CREDIT_ENTRY + 5; address <= CREDIT_ENTRY + 5 + part; address++)
+      if (!spent_at(fetch.same_cycle_pcs, address))
+        log.error($sformatf(
+                  "%s: pc %0h was not presented in the cycle of its credit", parts[part], address));
+      if (!scoreboard.finished()) return;
+      check_memory();
+      check_status(32'h0);
+      report_figures();
+    end
+
+    apply_reset(3);
+    kernel_lines("branchy", lines);
+    lines.push_back(".knob fetch_same_cycle 1");
+    run_kernel("branchy", lines);
+  endtask
+
+  // a command of the warp, seen at the falling edge of the current cycle or a later one
+  task automatic wait_command(int slot, gzws_pkg::fetch_cmd_e command, string name,
+                              output longint cycle);
+    int guard;
+    guard = 0;
+    while (!(fetch_ctrl_valid && fetch_ctrl.cmd == command &&
+             (slot < 0 || int'(fetch_ctrl.warp) == slot)) && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 2000) log.error($sformatf("%s: the command never comes", name));
+    cycle = log.cycle;
+  endtask
+
+  // The cycles of the warp's START and of the REDIRECT of its jump are not known ahead, so a
+  // first run finds them, and each later run presents an instruction a given number of cycles
+  // before one of them. Every run starts from reset with the same random state. Two cycles
+  // ahead the instruction is an error, one cycle ahead and in the cycle of the command it is
+  // dropped without one.
+  task automatic test_fetch_before_command();
+    int leads[$] = '{-1, 2, 1, 0, 2, 1, 0};
+    string lines[$];
+    longint unsigned random_state;
+    longint start;
+    longint start_offset;
+    longint redirect_offset;
+    longint cycle;
+    longint presented;
+    int slot;
+    credit_lines(1'b0, 60, lines, 1'b1);
+    if (!prepare_kernel("before_command", lines)) return;
+    foreach (leads[run]) begin
+      bit at_start;
+      int lead;
+      string name;
+      lead = leads[run];
+      at_start = run >= 1 && run <= 3;
+      name = run == 0 ? "first run" :
+          $sformatf("%0d cycles before the %s", lead, at_start ? "START" : "REDIRECT");
+      apply_reset(3);
+      if (run == 0) random_state = random.state;
+      else random.state = random_state;
+      marker_dispatches = 0;
+      void'(start_kernel());
+      start = log.cycle;
+
+      // START
+      if (at_start) begin
+        while (log.cycle < start + start_offset - longint'(lead) - 1) @(negedge clk);
+        present_marker(slot, pc_t'(CREDIT_ENTRY), name, presented);
+        if (presented != start + start_offset - longint'(lead))
+          log.error($sformatf(
+                    "%s: presented in cycle %0d, not %0d",
+                    name,
+                    presented - start,
+                    start_offset - longint'(lead)
+                    ));
+      end
+      wait_command(run == 0 ? -1 : slot, FETCH_START, name, cycle);
+      if (run == 0) begin
+        slot = int'(fetch_ctrl.warp);
+        start_offset = cycle - start;
+        log.note($sformatf("START of warp %0d in cycle %0d of the run", slot, start_offset));
+      end else if (cycle - start != start_offset)
+        log.error($sformatf(
+                  "%s: START comes in cycle %0d of the run, in the first run in %0d",
+                  name,
+                  cycle - start,
+                  start_offset
+                  ));
+      if (at_start && lead == 2) expect_error_bit(ERR_FETCH_DEAD_WARP, name);
+      else if (at_start) begin
+        wait_cycles(4);
+        csr_expect(CSR_ERROR, 32'h0, name);
+      end
+
+      // REDIRECT
+      if (run > 3) begin
+        while (log.cycle < start + redirect_offset - longint'(lead) - 1) @(negedge clk);
+        present_without_credit(slot, pc_t'(CREDIT_ENTRY + 5), name, presented);
+        if (presented != start + redirect_offset - longint'(lead))
+          log.error($sformatf(
+                    "%s: presented in cycle %0d, not %0d",
+                    name,
+                    presented - start,
+                    redirect_offset - longint'(lead)
+                    ));
+      end
+      wait_command(slot, FETCH_REDIRECT, name, cycle);
+      if (run == 0) begin
+        redirect_offset = cycle - start;
+        log.note($sformatf("REDIRECT in cycle %0d of the run", redirect_offset));
+      end else if (cycle - start != redirect_offset)
+        log.error($sformatf(
+                  "%s: REDIRECT comes in cycle %0d of the run, in the first run in %0d",
+                  name,
+                  cycle - start,
+                  redirect_offset
+                  ));
+      if (run > 3 && lead == 2) expect_error_bit(ERR_FETCH_NO_ENTRY, name);
+      else if (run > 3) begin
+        wait_cycles(4);
+        csr_expect(CSR_ERROR, 32'h0, name);
+      end
+
+      wait_kernel();
+      if (!scoreboard.finished()) return;
+      check_memory();
+      check_status(32'h0);
+      report_figures();
       expect_no_marker(name);
     end
   endtask
@@ -1487,6 +1668,8 @@ module tb_gzws_top
       "err_no_entry": test_err_no_entry();
       "err_held_credit": test_err_held_credit();
       "err_pop_credit": test_err_pop_credit();
+      "fetch_credit_same_cycle": test_fetch_credit_same_cycle();
+      "fetch_before_command": test_fetch_before_command();
       "err_idle_record": test_err_idle_record();
       "err_bad_header": test_err_bad_header();
       "err_group_full": test_err_group_full();
