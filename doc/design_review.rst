@@ -505,8 +505,9 @@ assertions and cover points of the bound checkers ``dv/checkers/gzws_lsu_*``.
      - minor
      - The specification states that a presented credit can be spent in
        the same cycle, and the microarchitecture why the counts allow it.
-     - ``fetch_credit_same_cycle``; ``err_pop_credit`` (one to six cycles
-       before the credit); assertions of ``gzws_ibuf_checker``
+     - ``fetch_credit_same_cycle``; kernel ``random_same_cycle``;
+       ``err_pop_credit`` (one to six cycles before the credit); assertion
+       ``a_write_with_credit``
    * - DR48
      - The held count is cleared in the cycle the command is requested. A
        command that waits for the command port would leave cycles in which an
@@ -527,7 +528,7 @@ assertions and cover points of the bound checkers ``dv/checkers/gzws_lsu_*``.
      - minor
      - The errors table and the ``ERROR`` register give it as an instruction
        for a running warp without a credit, as the fetch interface does.
-     - ``err_held_credit``
+     - ``err_held_credit``, ``err_no_entry_held``
    * - DR50
      - No error rule was given for an instruction of a warp presented in the
        cycle of its command, and the block drops one in the cycle before as
