@@ -253,9 +253,9 @@ The detailed router's iterations ended with 17,025, 2,250, 1,753, 55, 2, 2 and
 0 violations. The layout flow of commit b21c14f read build C's own size
 defines ahead of the layout sizes, so the operand read list in the top of this
 layout is 24 entries long, where the operand block drives and the scoreboard
-reads 6. Nothing drives or reads the extra entries, and ``make equiv`` ties
-the current RTL to this layout as described in ``doc/verification.rst``
-(section Equivalence).
+reads 6. Nothing drives or reads the extra entries, and ``make equiv`` tied
+the RTL of release 3.0 (commit ff3d404) to this layout as described in
+``doc/verification.rst`` (section Equivalence).
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

@@ -554,8 +554,9 @@ The specification's issue-rate and collect-latency targets apply at
 four collectors that has the 64 registers the rate kernels name.
 
 The table gives one run of ``make sweep`` with ``SWEEP_JOBS=3`` on commit
-b56add8, whose RTL is the current RTL, in which every point and variant was
-built and every test run. It took 26 min 38 s of wall time and 56 min of
+b56add8, whose issue-stage RTL is that of release 3.0, in which every point
+and variant was built and every test run. The sweep has not been run on the
+current RTL. It took 26 min 38 s of wall time and 56 min of
 processor time.
 
 .. csv-table:: Sweep results (``make sweep``)
@@ -1018,7 +1019,10 @@ current RTL is equivalent to the ``gzws_top`` of the reference commit
 ``EQUIV_REF`` (2b476a3 by default). ``BUILD`` (``r`` or ``c``) selects the
 build and ``EQUIV_SIZE`` the sizes (``layout`` or ``full``). The target keeps
 its files in ``build/equiv/BUILD-SIZE`` and prints the wall and processor time
-of the run and the result.
+of the run and the result. The current RTL cannot be equivalent to the
+release layouts of commits 2b476a3 and b21c14f, because the credit check of
+fetched instructions changed what the block does, and the table below is of
+release 3.0.
 
 The ``rtl`` and ``syn`` folders of the reference are exported with
 ``git archive`` and read with the defines of its own ``syn/gzws_layout.f``
@@ -1062,7 +1066,7 @@ commit's package 8 collectors, so its top holds an operand read list of 24
 entries where the units drive and read 6. The last run in the table reads the
 reference in that order, with the flow's parameters of ``gzws_top``, through
 the same eqy file and unmatched-net check as the target, and shows that the
-current top is equivalent to the laid-out top of build C as well. Build R has
+top of commit ff3d404 is equivalent to the laid-out top of build C as well. Build R has
 no size define of its own at commit 2b476a3, so the target reads it as its
 flow did.
 

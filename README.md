@@ -103,7 +103,7 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | test-plan cover points hit, the same runs merged | all | 76 of 76 (47 of them the load-store unit's) | | | `make coverage` |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed, every task of the six files | | | `make formal` |
 | mutants of the 65 rows (M050 to M065 on the load-store unit), every row not gone killed or resolved | at most two waived | 54 killed, 3 proved equivalent by eqy (M026, M028, M053), 2 waived (M046, M059), 6 gone (M012, M022 to M025, M033) | | | `make mutants` |
-| full-size synthesis of build R at 400 MHz, setup slack at the slow corner | not negative | met (+914.6 ps) | | | `make synth` |
+| full-size synthesis of build R at 400 MHz, setup slack at the slow corner | not negative | met (+823.1 ps) | | | `make synth` |
 | full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+820.7 ps) | | `make synth` |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 2b476a3: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed on commit b21c14f: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
@@ -121,7 +121,7 @@ The load-store unit's figures, at its default sizes:
 | hit latency, dispatch handshake to `writeback_valid` | 8 cycles or less | 8 | `make test` (`lsu-perf_hit_latency`) |
 | memory reads per distinct line, full-warp load, unit-stride and broadcast, R and C shapes | 1 | 1 | `make test` (`lsu-perf_line_reads_r`, `lsu-perf_line_reads_c`) |
 | issue-slot use with the issue stage: 16 full warps, a missing unit-stride load per eight ALU ops, memory latency 100 to 300 | 70 % | 95.1 % (build R), 95.7 % (build C) | `make test` (`cluster-perf_cluster_slot_use`, `cluster-perf_cluster_slot_use-c`) |
-| synthesis at 400 MHz, setup slack at the slow corner before placement | not negative | met (+1108.3 ps), 339,944 cells | `make synth BUILDS=lsu` |
+| synthesis at 400 MHz, setup slack at the slow corner before placement | not negative | met (+1108.3 ps), 339,944 cells, on commit b3f6c6e | `make synth BUILDS=lsu` |
 
 ## Release status
 
@@ -131,20 +131,20 @@ Release 2.0 adds build C on commit b21c14f, whose build C layout passed `make pn
 
 Release 3.0 is commit ff3d404. It adds the parameter sweep over the points of `dv/tests/sweep.list`, barriers that count exited warps, the stack-overflow trap and reset under traffic. Its layouts are those of commit 2b476a3 (build R) and commit b21c14f (build C). On commit ff3d404, `make equiv` proved build R equivalent to commit 2b476a3, and `make equiv BUILD=c EQUIV_REF=b21c14f` proved build C equivalent to commit b21c14f, both at the layout sizes. `make gate` did not build its testbench on this commit. With that fixed (commit 5dd9f38, testbench only), `make gate GATE_STAGE=synth` passes on the synthesized netlists of both builds at the layout sizes.
 
-The load-store unit is on the current RTL only and is not part of a release (known issues).
+The issue stage's current RTL differs from release 3.0 in one respect: a fetched instruction is taken only while its warp has a credit. It has not been laid out, so the release layouts and their `make equiv` results are of the earlier RTL. The load-store unit is on the current RTL only and is not part of a release (known issues).
 
 ## Known issues
 
 - The load-store unit is not a release: it has no SymbiYosys proofs yet, its coverage comes from its unit testbenches alone (its top-level and cluster binaries are built without coverage), and the sweep of its parameter ranges and its layout have not been run.
 - The gather slots of the load-store unit hold their data words in 32,768 flops (about 190,000 cells); one-read one-write arrays, which the plan allows, have not been compared. Its hit latency of 8 cycles is exactly its target.
-- `make equiv EQUIV_SIZE=full` has not been completed on either build, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
-- `make pnr PNR_UNITS=units` (layout unit by unit) has not been run on the current RTL.
+- The issue stage's current RTL has not been laid out (`make pnr`, `make pnr BUILD=c`), nor has `make gate` been run on a layout of it. `make equiv` against the release layouts no longer applies, because the credit check of fetched instructions changed what the block does. `make pnr PNR_UNITS=units` has not been run on it either, and `make equiv EQUIV_SIZE=full` has not been completed on any RTL, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
 - Listed known failures: the collect-latency median at full writeback load is above the `perf_seeds_*` kernels' check of 2 on three one-row runs of each of builds R and C and on every scattered run of build C, also at four collectors; at the `two_banks` sweep point the three rate kernels miss their own checks, because two single-port banks bound the issue rate below 0.9.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes, far above the measured waits, so kernels with tight limits of their own catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle, which the rule allows and from which no wait grows.
 - A branch that reaches the instruction buffer only after the entry before it has issued is not seen by the credit hold, so about one fetch per taken branch is still flushed (DR34).
 - The draw of M038 to M049 put no rows on the scheduler, the instruction buffer or the write slots. M046 is waived (`dv/mutants/waived.tsv`).
 - The testbench sees at the ports that a warp exited with work still inside the block, not that the work sat in a collector, nor when a held write or a launch register write reaches its bank. The checkers' cover points show those cases.
-- A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies.
-- `scripts/sim_build.sh` leaves the mark of the previous build in place while it builds again, so a run started outside make during a rebuild uses the old binary.
+- A duplicated writeback record for a warp that still has other records to be taken is not detected, as the interface specifies. A record is also judged only at the head of its port's queue, not when it is taken, so a stray record taken while an earlier one waits counts for a warp that issues in the next cycle. Two ports can each deliver a record of a warp that owes one, which wraps its owed count, and a stray record returns a unit credit. Only a unit model that breaks the writeback rules reaches these.
+- An ALU instruction with both `branch` and `dst_valid` set is not specified. The former checker and the testbench expect different tags for it, and no test sends one.
+- `scripts/sim_build.sh` leaves the mark of the previous build in place while it builds again, so a run started outside make during a rebuild uses the old binary. A test result is remade only when its binary changes, so `make perf-seeds`, or `make coverage` without `make test` first, can report runs of an earlier kernel file.
 - A run stopped by an assertion ends without its end-of-run figures and without coverage data, because Verilator exits before the final blocks.
