@@ -288,26 +288,27 @@ the same edge. Icarus keeps the library's own cell models.
      - passed at cycle 24,168, 3,617 memory words compared
      - 25 cycles after reset
    * - synthesized netlist of build R at the layout sizes, current RTL
-       (58,039 cells), ``make gate GATE_STAGE=synth``
+       (57,921 cells), ``make gate GATE_STAGE=synth``
      - passed at cycle 24,219, 3,617 memory words compared
      - 25 cycles after reset
    * - synthesized netlist of build C at the layout sizes, current RTL
-       (59,420 cells), ``make gate GATE_STAGE=synth BUILD=c``
+       (59,107 cells), ``make gate GATE_STAGE=synth BUILD=c``
      - passed at cycle 24,168, 3,617 memory words compared
      - 25 cycles after reset
 
 The final netlists are not kept with the repository. The checks of the
-synthesized netlists took 184 s (build R) and 173 s (build C), the build and
-both runs included.
+synthesized netlists took 595 s (build R) and 870 s (build C), each with its
+synthesis, the build and both runs, on a machine shared with a layout run.
 
 Cells by unit
 -------------
 
 ``make cells`` counts cells (macros left out), area (macros included) and
-flops per unit of build R at the layout sizes. Kept hierarchy stops
-optimization across module boundaries, so the total is 62,361 cells against
-58,028 standard cells (58,039 cells with the 11 macros) in the flat synthesis
-of the same build that ``make gate GATE_STAGE=synth`` makes.
+flops per unit of build R at the layout sizes, here on the RTL of commit
+7a4ba12, before the credit check of fetched instructions changed the
+instruction buffer. Kept hierarchy stops optimization across module
+boundaries, so the total is 62,361 cells against 58,028 standard cells
+(58,039 cells with the 11 macros) in the flat synthesis of the same RTL.
 
 .. csv-table:: Layout build with every module kept (``make cells``)
    :header-rows: 1
