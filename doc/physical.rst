@@ -168,16 +168,16 @@ Synthesis
      - +823.1 ps
      - current (commit 5ca344d)
    * - C
-     - 605,205
-     - 166,664 µm²
+     - 604,965
+     - 166,678 µm²
      - 260
-     - +820.7 ps
-     - current (commit 4b32855)
+     - +902.5 ps
+     - current (commit 5ca344d)
 
-The build R run took 19 minutes and the build C run 52 minutes, each on a
-machine shared with other runs. Build R has setup slack of +1483.2 ps at the
-fast corner before placement and hold slack of +7.2 ps (slow corner) and
-+2.3 ps (fast corner). In the build R run the worst setup path runs from a
+The build R run took 19 minutes and the build C run 77 minutes, one after the
+other on a machine shared with other runs. Before placement, build R has setup
+slack of +1483.2 ps and build C of +1484.5 ps at the fast corner, and both
+have hold slack of +7.2 ps (slow corner) and +2.3 ps (fast corner). In the build R run the worst setup path runs from a
 collector's bank-request register through the bank arbitration to the pins of
 a register-bank macro.
 

@@ -104,7 +104,7 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed, every task of the six files | | | `make formal` |
 | mutants of the 65 rows (M050 to M065 on the load-store unit), every row not gone killed or resolved | at most two waived | 54 killed, 3 proved equivalent by eqy (M026, M028, M053), 2 waived (M046, M059), 6 gone (M012, M022 to M025, M033) | | | `make mutants` |
 | full-size synthesis of build R at 400 MHz, setup slack at the slow corner | not negative | met (+823.1 ps) | | | `make synth` |
-| full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+820.7 ps) | | `make synth` |
+| full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+902.5 ps) | | `make synth` |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 2b476a3: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed on commit b21c14f: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth`, `make gate GATE_STAGE=synth BUILD=c` |
