@@ -685,23 +685,23 @@ seconds. A line that it cannot read fails the formal file, leaves the mutant's
 row out of ``build/mutants/seconds.tsv`` and shows the stage's processor time
 as unknown, so it is never taken as zero.
 
-The table gives a clean ``.ci/run`` of commit b56add8 on 8 jobs, in a fresh
-clone with an empty ``HOME``, on a machine that ran a synthesis and a sweep
-beside it at low priority. Every stage passed, in 1828 s of wall time and
-5,320 s of processor time, against the aim of half an hour and the target of
-6,000 s. The lint stage starts together with the builds of the elab, formal
-and test stages, which lengthens its wall time.
+The table gives a clean ``.ci/run`` of commit 2bcc189 on 6 jobs
+(``CI_JOBS=6``), in a fresh clone with an empty ``HOME``, on a machine that
+ran a layout beside it. Every stage of both blocks passed, in 1,435 s of wall
+time and 5,854 s of processor time, against the aim of half an hour and the
+target of 7,000 s. The lint stage starts together with the builds of the elab,
+formal and test stages, which lengthens its wall time.
 
 .. csv-table:: Clean CI run (``.ci/run``)
    :header-rows: 1
 
    Stage, Wall time, Processor time
-   ``make lint``, 180 s, 20 s
-   "``make elab`` (builds R, C and the two-instance netlist)", 861 s, 282 s
-   ``make formal``, 1770 s, 837 s
-   "``make test`` (144 runs, 4 known failures)", 910 s, 1933 s
-   ``make coverage``, 9 s, 5 s
-   ``make mutants`` (43 rows run), 909 s, 2243 s
+   ``make lint``, 91 s, 22 s
+   "``make elab`` (builds R and C, the two-instance netlist, the load-store unit and the cluster)", 375 s, 305 s
+   ``make formal``, 659 s, 611 s
+   "``make test`` (236 runs, 4 known failures)", 942 s, "2,824 s"
+   ``make coverage``, 6 s, 4 s
+   ``make mutants``, 487 s, "2,088 s"
 
 Formal proofs
 -------------
@@ -746,17 +746,17 @@ which reaches the same covers in less processor time than ``yices``.
    "round lemma: a warp requesting in the priority set is picked within a round, (``NUM_WARPS`` + 1)(*Q* + 1) cycles", "``gzws_scheduler_wait``, ``round``, ``round_g1``, ``round_g4``", "unbounded, ``abc bmc3`` to depth 26 from every state that meets the scheduler invariants", (the covers above)
    "the scheduler invariants: counter ranges, the reservation against the starving warps, the unit masks and the age order, both round-robin masks, the held winner, the active group, and the harness's held heads against the wait counters", "``gzws_scheduler``, ``invariants``, and ``gzws_scheduler_wait``, ``invariants_g1``, ``invariants_g4``", "unbounded, induction depth 4", (the covers above)
 
-.. csv-table:: Formal results (``make formal``, current RTL, on an 8-core machine shared with other runs)
+.. csv-table:: Formal results (``make formal`` in the CI run of commit f4fdb84, on an 8-core machine shared with the test stage and a layout run)
    :header-rows: 1
 
    File, Tasks, Result, Wall time, Processor time
-   ``gzws_former``, "``r_prove``, ``c_prove``, ``r_cover``, ``c_cover``", pass, 16 s, 27 s
-   ``gzws_hazard``, "``r_prove``, ``c_prove``, ``r_cover``, ``c_cover``", pass, 92 s, 178 s
-   ``gzws_operand``, "``place_r``, ``data_r``, ``progress_r``, ``place_c``, ``data_c``, ``progress_c``, ``cover_r``, ``cover_c``", pass, 43 s, 69 s
-   ``gzws_reconv``, "``prove``, ``cover``", pass, 59 s, 61 s
-   ``gzws_scheduler``, "``invariants``, ``cover``", pass, 59 s, 61 s
-   ``gzws_scheduler_wait``, all 11 tasks, pass, 80 s, 132 s
-   all files, , pass, , 528 s
+   ``gzws_former``, "``r_prove``, ``c_prove``, ``r_cover``, ``c_cover``", pass, 49 s, 31 s
+   ``gzws_hazard``, "``r_prove``, ``c_prove``, ``r_cover``, ``c_cover``", pass, 259 s, 213 s
+   ``gzws_operand``, "``place_r``, ``data_r``, ``progress_r``, ``place_c``, ``data_c``, ``progress_c``, ``cover_r``, ``cover_c``", pass, 77 s, 65 s
+   ``gzws_reconv``, "``prove``, ``cover``", pass, 151 s, 62 s
+   ``gzws_scheduler``, "``invariants``, ``cover``", pass, 126 s, 66 s
+   ``gzws_scheduler_wait``, all 11 tasks, pass, 93 s, 128 s
+   all files, , pass, , 565 s
 
 Former and hazards
 ~~~~~~~~~~~~~~~~~~

@@ -79,7 +79,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Ic
 
 ## Measured results
 
-Every figure is from the target named, on the current RTL unless a commit is given. The `make test` figures come from one run of `.ci/run` on commit 8f175ed. The "four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build `c4`).
+Every figure is from the target named, on the current RTL unless a commit is given. The `make test` and `make coverage` figures come from one run of `.ci/run` on commit f4fdb84. The "four collectors" column is build C with `NUM_COLLECTORS` = 4 (test build `c4`).
 
 | Figure | Target | Build R | Build C | Four collectors | Measured by |
 |---|---|---|---|---|---|
@@ -99,17 +99,17 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | issue rate with two banks per lane, full and one-row masks, and the stream of `perf_collect_latency` | none (two single-port banks bound it at 0.67, and at 0.8 where half of the instructions write) | 0.656, 0.629 and 0.764 | 0.656, 0.629 and 0.764 | | `make sweep` (`two_banks`) |
 | longest wait of a warp from ready outside the active group to its pick | | | 70 cycles | | `make test` (`perf_issue_full-c`) |
 | longest wait of a ready warp for its pick, against the bound computed from the gaps measured in that wait | the bound | 782 against 45,197 cycles | 773 against 41,206 cycles | | `make test` (`credit_exhaust`) |
-| line and branch coverage of the RTL, both builds and the load-store unit's unit testbenches merged | 90 % | 100 % (609 of 609 lines after 3 listed exclusions, 671 of 671 branches) | | | `make coverage` |
-| test-plan cover points hit, the same runs merged | all | 76 of 76 (47 of them the load-store unit's) | | | `make coverage` |
+| line and branch coverage of the RTL, both builds and the load-store unit's unit testbenches merged | 90 % | 100 % (612 of 612 lines after 3 listed exclusions, 675 of 675 branches) | | | `make coverage` |
+| test-plan cover points hit, the same runs merged | all | 77 of 77 (47 of them the load-store unit's) | | | `make coverage` |
 | SymbiYosys proofs at 8-thread warps on 4 lanes, both variants | every task passes | passed, every task of the six files | | | `make formal` |
-| mutants of the 65 rows (M050 to M065 on the load-store unit), every row not gone killed or resolved | at most two waived | 54 killed, 3 proved equivalent by eqy (M026, M028, M053), 2 waived (M046, M059), 6 gone (M012, M022 to M025, M033) | | | `make mutants` |
+| mutants of the 65 rows (M050 to M065 on the load-store unit), every row not gone killed or resolved | at most two waived | 54 killed, 3 proved equivalent by eqy (M026, M028, M053), 2 waived (M046, M059), 6 gone (M012, M022 to M025, M033), on commit 2bcc189 | | | `make mutants` |
 | full-size synthesis of build R at 400 MHz, setup slack at the slow corner | not negative | met (+823.1 ps) | | | `make synth` |
 | full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+902.5 ps) | | `make synth` |
 | layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 2b476a3: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed on commit b21c14f: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth`, `make gate GATE_STAGE=synth BUILD=c` |
 | whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
-| CI wall and processor time in a clean clone, 8 jobs, both blocks | half an hour, 7,000 s | 766 s and 4,401 s | | | `.ci/run` |
+| CI wall and processor time in a clean clone, both blocks, 6 jobs beside a layout run (commit 2bcc189) | half an hour, 7,000 s | 1,435 s and 5,854 s | | | `.ci/run` |
 
 The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
 
