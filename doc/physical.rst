@@ -184,7 +184,7 @@ a register-bank macro.
 Whole-top layout
 ----------------
 
-.. list-table:: Whole top of build R at the layout sizes (``make pnr``, RTL of commit 2b476a3)
+.. list-table:: Whole top of build R at the layout sizes (``make pnr`` on commit 622568b, whose issue-stage RTL and flow files are the current ones)
    :header-rows: 1
 
    * - Figure
@@ -193,30 +193,31 @@ Whole-top layout
    * - result of ``syn/check_reports.sh pnr``
      - passed
      -
-   * - cells, macros and area after synthesis
-     - 58,039, 11
+   * - cells and macros after synthesis
+     - 57,921, 11
      -
    * - cells and area after layout, fill cells left out
-     - 59,233, 12,183.4 µm²
+     - 60,911, 12,229.7 µm²
      -
-   * - worst setup and hold slack after global route, over both corners
-     - +454.1 ps, +10.6 ps
+   * - worst setup and hold slack after global route
+     - +489.7 ps, +9.2 ps
      -
    * - routed nets and router DRC violations after detailed routing
-     - 59,765 of 59,765, 0
+     - 60,888 of 60,888, 0
      -
    * - worst setup and hold slack after detailed routing
-     - +500.0 ps, +5.3 ps
-     - +1531.8 ps, +26.1 ps
-   * - run time in all, global route and detailed route, 8 threads
-     - 3 h 39 min, 42 min, 110 min
+     - +542.2 ps, +30.4 ps
+     - +1560.2 ps, +24.8 ps
+   * - run time of the flow steps, global route and detailed route, 8 threads
+     - 94 min, 11 min, 47 min
      -
    * - peak memory of the detailed router
-     - 20.4 GB
+     - 20.6 GB
      -
 
-The run times are those of the steps alone, on a machine shared with
-simulation runs.
+The run times are those of the steps alone, on a machine shared with a CI run
+during placement. The detailed router's iterations ended with 16,213, 1,957,
+1,438, 33, 4, 4 and 0 violations.
 
 .. list-table:: Whole top of build C at the layout sizes (``make pnr BUILD=c``, RTL of commit b21c14f)
    :header-rows: 1
@@ -280,8 +281,8 @@ the same edge. Icarus keeps the library's own cell models.
    * - Netlist
      - Kernel ``random_sixteen``, seed 1
      - Control outputs known after reset in Icarus
-   * - final netlist of the build R layout (commit 2b476a3), ``make gate``
-     - passed, 3,617 memory words compared
+   * - final netlist of the build R layout (commit 622568b), ``make gate``
+     - passed at cycle 24,219, 3,617 memory words compared
      - 25 cycles after reset
    * - final netlist of the build C layout (commit b21c14f),
        ``make gate BUILD=c``
