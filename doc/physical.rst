@@ -219,7 +219,7 @@ The run times are those of the steps alone, on a machine shared with a CI run
 during placement. The detailed router's iterations ended with 16,213, 1,957,
 1,438, 33, 4, 4 and 0 violations.
 
-.. list-table:: Whole top of build C at the layout sizes (``make pnr BUILD=c``, RTL of commit b21c14f)
+.. list-table:: Whole top of build C at the layout sizes (``make pnr BUILD=c`` on commit 7e83339, whose issue-stage RTL and flow files are the current ones)
    :header-rows: 1
 
    * - Figure
@@ -228,35 +228,27 @@ during placement. The detailed router's iterations ended with 16,213, 1,957,
    * - result of ``syn/check_reports.sh pnr``
      - passed
      -
-   * - cells, macros and area after synthesis
-     - 59,295, 11, 11,989.6 µm²
+   * - cells and macros after synthesis
+     - 59,107, 11
      -
    * - cells and area after layout, fill cells left out
-     - 60,855, 12,421.9 µm²
-     -
-   * - worst setup slack after global route
-     - +453.3 ps
+     - 61,869, 12,401.1 µm²
      -
    * - routed nets and router DRC violations after detailed routing
-     - 61,358 of 61,358, 0
+     - 61,824 of 61,824, 0
      -
    * - worst setup and hold slack after detailed routing
-     - +496.7 ps, +24.5 ps
-     - +1514.2 ps, +31.2 ps
-   * - run time of the steps from floorplan to the final report, global route and detailed route, 8 threads
-     - 2 h 36 min, 24 min, 72 min
+     - +557.3 ps, +17.6 ps
+     - +1510.4 ps, +26.5 ps
+   * - run time of the flow steps, global route and detailed route, 8 threads
+     - 54 min, 5 min, 33 min
      -
    * - peak memory of the detailed router
-     - 20.5 GB
+     - 20.6 GB
      -
 
-The detailed router's iterations ended with 17,025, 2,250, 1,753, 55, 2, 2 and
-0 violations. The layout flow of commit b21c14f read build C's own size
-defines ahead of the layout sizes, so the operand read list in the top of this
-layout is 24 entries long, where the operand block drives and the scoreboard
-reads 6. Nothing drives or reads the extra entries, and ``make equiv`` tied
-the RTL of release 3.0 (commit ff3d404) to this layout as described in
-``doc/verification.rst`` (section Equivalence).
+The detailed router's iterations ended with 17,426, 2,418, 1,748, 45, 10, 9, 9
+and 0 violations.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -284,7 +276,7 @@ the same edge. Icarus keeps the library's own cell models.
    * - final netlist of the build R layout (commit 622568b), ``make gate``
      - passed at cycle 24,219, 3,617 memory words compared
      - 25 cycles after reset
-   * - final netlist of the build C layout (commit b21c14f),
+   * - final netlist of the build C layout (commit 7e83339),
        ``make gate BUILD=c``
      - passed at cycle 24,168, 3,617 memory words compared
      - 25 cycles after reset

@@ -105,10 +105,10 @@ Every figure is from the target named, on the current RTL unless a commit is giv
 | mutants of the 65 rows (M050 to M065 on the load-store unit), every row not gone killed or resolved | at most two waived | 54 killed, 3 proved equivalent by eqy (M026, M028, M053), 2 waived (M046, M059), 6 gone (M012, M022 to M025, M033), on commit 2bcc189 | | | `make mutants` |
 | full-size synthesis of build R at 400 MHz, setup slack at the slow corner | not negative | met (+823.1 ps) | | | `make synth` |
 | full-size synthesis of build C at 400 MHz, setup slack at the slow corner | not negative | | met (+902.5 ps) | | `make synth` |
-| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 2b476a3: 59,765 of 59,765 nets routed, 0 violations, setup and hold slack +500.0 and +5.3 ps (WC), +1531.8 and +26.1 ps (BC) | passed on commit b21c14f: 61,358 of 61,358 nets routed, 0 violations, setup and hold slack +496.7 and +24.5 ps (WC), +1514.2 and +31.2 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
+| layout of the whole top at the layout sizes, 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | passed on commit 622568b: 60,888 of 60,888 nets routed, 0 violations, setup and hold slack +542.2 and +30.4 ps (WC), +1560.2 and +24.8 ps (BC) | passed on commit 7e83339: 61,824 of 61,824 nets routed, 0 violations, setup and hold slack +557.3 and +17.6 ps (WC), +1510.4 and +26.5 ps (BC) | | `make pnr`, `make pnr BUILD=c` |
 | kernel `random_sixteen` on the final netlist of that layout, and every control output known after reset from X | passes | passed | passed | | `make gate`, `make gate BUILD=c` |
 | the same on the synthesized netlist of the layout sizes | passes | passed | passed | | `make gate GATE_STAGE=synth`, `make gate GATE_STAGE=synth BUILD=c` |
-| whole top equivalent at the layout sizes to the laid-out RTL, RAM model as a black box | equivalent | equivalent to commit 2b476a3 | equivalent to commit b21c14f | | `make equiv`, `make equiv BUILD=c EQUIV_REF=b21c14f` |
+| issue-stage RTL and flow files of the layouts against the current ones | the same | no file differs from commit 622568b (R) or 7e83339 (C) | | | `git diff` |
 | CI wall and processor time in a clean clone, both blocks, 6 jobs beside a layout run (commit 2bcc189) | half an hour, 7,000 s | 1,435 s and 5,854 s | | | `.ci/run` |
 
 The collect-latency median of 2 is the specification's target at half writeback load. The `perf_seeds_*` kernels check it at full load as well, and the runs that miss that stricter check are known failures.
@@ -131,13 +131,13 @@ Release 2.0 adds build C on commit b21c14f, whose build C layout passed `make pn
 
 Release 3.0 is commit ff3d404. It adds the parameter sweep over the points of `dv/tests/sweep.list`, barriers that count exited warps, the stack-overflow trap and reset under traffic. Its layouts are those of commit 2b476a3 (build R) and commit b21c14f (build C). On commit ff3d404, `make equiv` proved build R equivalent to commit 2b476a3, and `make equiv BUILD=c EQUIV_REF=b21c14f` proved build C equivalent to commit b21c14f, both at the layout sizes. `make gate` did not build its testbench on this commit. With that fixed (commit 5dd9f38, testbench only), `make gate GATE_STAGE=synth` passes on the synthesized netlists of both builds at the layout sizes.
 
-The issue stage's current RTL differs from release 3.0 in one respect: a fetched instruction is taken only while its warp has a credit. It has not been laid out, so the release layouts and their `make equiv` results are of the earlier RTL. The load-store unit is on the current RTL only and is not part of a release (known issues).
+The issue stage's current RTL differs from release 3.0 in one respect: a fetched instruction is taken only while its warp has a credit. Its build R layout (commit 622568b) passed `make pnr` and `make gate`, and its build C layout (commit 7e83339) passed `make pnr BUILD=c` and `make gate BUILD=c`. No issue-stage RTL or flow file differs between those commits and the current one. The load-store unit is on the current RTL only and is not part of a release (known issues).
 
 ## Known issues
 
 - The load-store unit is not a release: it has no SymbiYosys proofs yet, its coverage comes from its unit testbenches alone (its top-level and cluster binaries are built without coverage), and the sweep of its parameter ranges and its layout have not been run.
 - The gather slots of the load-store unit hold their data words in 32,768 flops (about 190,000 cells); one-read one-write arrays, which the plan allows, have not been compared. Its hit latency of 8 cycles is exactly its target.
-- The issue stage's current RTL has not been laid out (`make pnr`, `make pnr BUILD=c`), nor has `make gate` been run on a layout of it. `make equiv` against the release layouts no longer applies, because the credit check of fetched instructions changed what the block does. `make pnr PNR_UNITS=units` has not been run on it either, and `make equiv EQUIV_SIZE=full` has not been completed on any RTL, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
+- `make equiv` against the release layouts no longer applies, because the credit check of fetched instructions changed what the block does. `make pnr PNR_UNITS=units` has not been run on the current RTL, and `make equiv EQUIV_SIZE=full` has not been completed on any RTL, so the equivalence is shown at the layout sizes only (`doc/verification.rst`, Equivalence).
 - Listed known failures: the collect-latency median at full writeback load is above the `perf_seeds_*` kernels' check of 2 on three one-row runs of each of builds R and C and on every scattered run of build C, also at four collectors; at the `two_banks` sweep point the three rate kernels miss their own checks, because two single-port banks bound the issue rate below 0.9.
 - The scheduler's wait bound is 1315 cycles at the shipped sizes, far above the measured waits, so kernels with tight limits of their own catch the scheduler faults that the bound cannot.
 - While every live group is stalled, the active group moves to the next group with a live warp in every cycle, which the rule allows and from which no wait grows.
